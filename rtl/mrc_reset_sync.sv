@@ -1,0 +1,20 @@
+// Reset synchronizer with asynchronous assertion and two-flop release.
+module mrc_reset_sync (
+    input  logic clk,
+    input  logic rst_async_n,
+    output logic rst_sync_n
+);
+
+  logic [1:0] stage_q;
+
+  always_ff @(posedge clk or negedge rst_async_n) begin
+    if (!rst_async_n) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[0], 1'b1};
+    end
+  end
+
+  assign rst_sync_n = stage_q[1];
+
+endmodule
