@@ -1,0 +1,2 @@
+dv/checkers/mrc_fifo_checker.sv
+dv/checkers/mrc_ram_checker.sv

@@ -1,0 +1,18 @@
+rtl/mrc_pkg.sv
+rtl/mrc_reset_sync.sv
+rtl/mrc_fifo.sv
+rtl/mrc_ram_sp.sv
+rtl/mrc_ram_1r1w.sv
+rtl/mrc_sqrt.sv
+rtl/mrc_div.sv
+rtl/mrc_log2_rom.sv
+rtl/mrc_exp2_rom.sv
+rtl/mrc_inv1p0_rom.sv
+rtl/mrc_blk.sv
+rtl/mrc_arb.sv
+rtl/mrc_ctx.sv
+rtl/mrc_ledger.sv
+rtl/mrc_fit.sv
+rtl/mrc_alloc.sv
+rtl/mrc_regs.sv
+rtl/mrc_top.sv
