@@ -1,0 +1,850 @@
+Minnow-RC interface specification
+=================================
+
+Minnow-RC returns a quantization parameter (QP) for every 16x16 block that four
+encoder pipelines code, and holds each of 64 streams to its bitrate and buffer.
+A pipeline sends a request per block with the block's statistics and gets the
+QP back. Its entropy coder later returns the bits the block really cost, and at
+each frame end the block refits the stream's rate model and prepares the
+targets of a later frame. Firmware configures streams over APB.
+
+This document is what the ports and registers show. A testbench and a
+reference model can be written from it alone. The algorithm follows the paper
+"Efficient Bit Allocation and Rate Control Algorithms for Hierarchical Video
+Coding" (Seo, Kang, Han and Nguyen, IEEE Transactions on Circuits and Systems
+for Video Technology, 2010), Sections III to V, in the fixed-point form given
+below.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, specified at 384 MHz, and one asynchronous
+active-low reset, ``rst_n``. The reset is released inside the block through a
+two-flop synchronizer, so the block leaves reset on the second rising edge of
+``clk`` after ``rst_n`` rises.
+
+While the block is in reset:
+
+* every ready and valid output is low, ``apb_pready`` is low and
+  ``mrc_host_irq`` is low;
+* no port accepts a transfer.
+
+Reset clears all control state and all registers to their reset values, and
+every stream is DISABLED. RAM contents are not cleared, and nothing the block
+returns depends on them: a stream's context is written when the stream starts.
+
+We count cycles with the free-running ``TIMESTAMP`` register. It reads 0 in
+the first cycle after reset release and increments every cycle. "Cycle t"
+below is the cycle in which ``TIMESTAMP`` equals t, and a transfer is accepted
+in cycle t when its handshake completes at the rising edge that ends cycle t.
+The first cycle after release accepts transfers normally.
+
+Ports
+-----
+
+Port widths are those of the shipped build. Payloads are packed structs of
+``mrc_pkg`` and are listed here from the most significant field down.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 16
+     - byte address, bits 1:0 ignored
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1 each
+     - APB4 completion and error
+   * - ``pipe_mrc_req_valid``, ``mrc_pipe_req_ready``
+     - in, out
+     - 4
+     - request handshake, one bit per port
+   * - ``pipe_mrc_req``
+     - in
+     - 4 x 88
+     - ``mrc_req_t`` per port
+   * - ``mrc_pipe_rsp_valid``, ``pipe_mrc_rsp_ready``
+     - out, in
+     - 4
+     - response handshake
+   * - ``mrc_pipe_rsp``
+     - out
+     - 4 x 61
+     - ``mrc_rsp_t`` per port
+   * - ``ec_mrc_fb_valid``, ``mrc_ec_fb_ready``
+     - in, out
+     - 4
+     - feedback handshake
+   * - ``ec_mrc_fb``
+     - in
+     - 4 x 72
+     - ``mrc_fb_t`` per port
+   * - ``pipe_mrc_fe_valid``, ``mrc_pipe_fe_ready``
+     - in, out
+     - 1
+     - frame-end handshake
+   * - ``pipe_mrc_fe_mask``
+     - in
+     - 64
+     - bit s ends the current frame of stream s
+   * - ``mrc_host_irq``
+     - out
+     - 1
+     - level interrupt
+
+Every handshake is valid-ready: a transfer happens in a cycle where both are
+high, valid must stay high and the payload stable until it does, and ready may
+depend on nothing but the block's state. ``mrc_ec_fb_ready`` and
+``mrc_pipe_fe_ready`` are high in every cycle outside reset.
+``mrc_pipe_req_ready`` is low only while the port's request FIFO (8 entries)
+is full. ``mrc_host_irq`` and every output are driven from flops.
+
+Payloads
+~~~~~~~~
+
+.. list-table:: ``mrc_req_t`` (88 bits)
+   :header-rows: 1
+
+   * - field
+     - bits
+     - format
+   * - ``stream``
+     - 6
+     - stream index
+   * - ``frame``
+     - 16
+     - frame index in coding order since the stream started, modulo 65,536
+   * - ``block``
+     - 18
+     - block index v within the frame, 0 to N - 1
+   * - ``mad``
+     - 16
+     - mean absolute difference of the block's residual, u12.4
+   * - ``vod``
+     - 24
+     - variance of difference of the block's 4x4 residuals, u20.4
+   * - ``p0``
+     - 8
+     - fraction of zero coefficients, u0.8
+
+.. list-table:: ``mrc_rsp_t`` (61 bits)
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``qp``
+     - 6
+     - the block's QP
+   * - ``status``
+     - 3
+     - response status, see below
+   * - ``tag``
+     - 12
+     - ledger tag, {reuse count (3), entry index (9)}
+   * - ``stream``, ``frame``, ``block``
+     - 6, 16, 18
+     - echo of the request
+
+.. list-table:: ``mrc_fb_t`` (72 bits)
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``tag``
+     - 12
+     - the tag of the block's response
+   * - ``stream``, ``frame``, ``block``
+     - 6, 16, 18
+     - the block's request fields
+   * - ``bits``
+     - 20
+     - bits the block really cost
+
+The tag is an opaque handle. It names one ledger entry of the port that gave
+the response, and it is unique among that port's outstanding entries. Its
+value is not specified, and a testbench must take it from the response.
+
+Response status
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - OK
+     - served
+   * - 1
+     - CLAMPED
+     - served, with MAD, VOD or P0 clamped to its maximum, or a block index at
+       or above N taken as N - 1
+   * - 2
+     - INACTIVE
+     - gated, the stream is not ACTIVE
+   * - 3
+     - PORT
+     - gated, the request came on a port the stream is not bound to
+   * - 4
+     - FRAME
+     - gated, the frame index is not the stream's current frame
+   * - 5
+     - NO_RECORD
+     - gated, the frame's record was not prepared in time
+   * - 6
+     - STREAM
+     - gated, the stream index is beyond the build's stream count
+
+The first code that applies, in the order 6, 2, 3, 4, 5, is returned. A gated
+request is answered with QP = ``FALLBACK_QP``, takes a ledger entry that is
+stale from the start, and changes no state of any stream except its error bit.
+
+Streams
+-------
+
+A stream is DISABLED, STARTING, ACTIVE or FLUSHING. Its shadow configuration is
+written over APB, and it is started by setting ``CTRL.enable``.
+
+* An APB write accepted in cycle t takes effect from cycle t + 1.
+* Setting ``enable`` on a DISABLED stream makes it STARTING. The block then
+  writes every piece of the stream's context from the shadow configuration and
+  the default registers, and prepares the records of frames 0 and 1.
+* A stream that entered STARTING in cycle s becomes ACTIVE in cycle
+  s + ``GUARD_CYCLES``. Its current frame index is then 0. (Should its start
+  work not be finished by then, it becomes ACTIVE when it is, which happens
+  only if ``GUARD_CYCLES`` is set below the refit bound.)
+* Writing ``flush``, or clearing ``enable``, on a STARTING or ACTIVE stream
+  makes it FLUSHING and advances its generation. A stream that entered
+  FLUSHING in cycle s becomes DISABLED in cycle s + ``GUARD_CYCLES`` once none
+  of its requests accepted before the flush is still being served and none of
+  its jobs is pending. If ``enable`` is set at that point, the stream becomes
+  STARTING in the same cycle.
+
+Requests accepted in the cycle a state change takes effect see the new state.
+Because every transition is timed from the stream's own APB writes, no other
+stream's traffic can move it.
+
+Coding structure
+~~~~~~~~~~~~~~~~
+
+An HGOP has G = 2^``gop_log2`` frames (G is 1, 2, 4, 8 or 16), and an intra
+period has ``hgops`` HGOPs. Frame f of a stream (counted in coding order from
+its start) sits at position p = f mod G of its HGOP. Position 0 is level 0 (an
+I frame at the start of an intra period, a P frame otherwise), and the other
+positions follow the dyadic coding order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - G
+     - levels of positions 0, 1, 2, ...
+   * - 1
+     - 0
+   * - 2
+     - 0, 1
+   * - 4
+     - 0, 1, 2, 2
+   * - 8
+     - 0, 1, 2, 3, 3, 2, 3, 3
+   * - 16
+     - 0, 1, 2, 3, 4, 4, 3, 4, 4, 2, 3, 4, 4, 3, 4, 4
+
+Ordering rules
+--------------
+
+These rules decide every value the block returns, and the reference model
+follows them exactly.
+
+1. Transfers accepted in the same cycle take effect in this order: frame end,
+   then requests, then feedback, then APB writes.
+2. A request accepted in cycle t sees exactly the feedback of its stream
+   accepted in cycles before t, and exactly the frame ends accepted in cycles
+   up to and including t.
+3. A stream's requests are served one at a time in acceptance order. A request
+   sees the allocations of every earlier request of its stream.
+4. Only a stream's own transfers and APB writes, and the cycles in which they
+   were accepted, decide its QPs, status codes, error bits and context.
+   Arbitration and queueing decide only when a response leaves.
+5. Responses on a port leave in the order its requests were accepted. Every
+   accepted request, gated or not, gets exactly one response.
+6. A pipeline sends the frame end of frame f only after it has received every
+   response of frame f, and sends no request of frame f + 1 before that frame
+   end. A request that breaks this is gated with status FRAME.
+
+Frame end
+~~~~~~~~~
+
+A frame-end transfer carries a 64-bit mask. For each stream s in the mask, the
+frame end is taken if, in its cycle t, the stream is ACTIVE, and either it has
+taken no frame end since it became ACTIVE or its last one was taken in cycle
+t - ``GUARD_CYCLES`` or earlier, and its previous job has finished. A taken
+frame end of frame f:
+
+* makes f + 1 the stream's current frame;
+* closes frame f in the ledger (the frame goes on collecting feedback);
+* drains ``bits_per_frame`` from the stream's buffer;
+* queues job f, which records frame f's statistics and prepares the record of
+  frame f + 2.
+
+A frame end that is not taken is ignored and sets the stream's
+``FE_IGNORED`` error bit. Jobs run in the order their frame ends were taken,
+and the jobs of one frame-end transfer in ascending stream order. Every job
+finishes within 30,000 cycles of its frame end at the specified load, so with
+``GUARD_CYCLES`` at its reset value of 30,000 the record of frame f + 2 is
+always ready when frame f + 2 begins. A request whose frame has no record is
+gated with status NO_RECORD, which can only happen when ``GUARD_CYCLES`` is
+set below the time the jobs really take.
+
+The guard also keeps each stream to at most two open frames in the ledger and
+one pending job, so no other stream's jobs can change when a stream's job
+runs.
+
+Feedback
+~~~~~~~~
+
+Each response's ledger entry waits for exactly one feedback carrying its tag,
+on the port that gave the response. A feedback transfer is matched as follows:
+
+* if the tag names a live entry of this port, with the same reuse count, and
+  the feedback's stream, frame and block equal the entry's, the entry retires;
+  if the entry is of a served request of the stream's current generation and
+  its frame has not timed out, the bits count;
+* if the tag names a live entry whose request was gated, or whose generation
+  is old, or whose frame has timed out, the entry retires and nothing counts;
+* anything else is unknown feedback. It is dropped, sets the ``UNKNOWN_FB``
+  error bit of the stream the feedback names (if that stream exists), and
+  leaves every entry as it was.
+
+When bits count for frame f of stream s, they are added to frame f's committed
+bits and to the stream's buffer fullness, and the block's allocation is
+removed from the stream's in-flight allocations. Feedback of frame f can
+arrive after frame f's end, and it still counts for frame f.
+
+A frame whose blocks have not all been fed back ``FB_TIMEOUT`` cycles after
+its frame end times out in that cycle: feedback accepted in cycle
+t\ :sub:`end` + ``FB_TIMEOUT`` or later no longer counts, the remaining
+entries retire as stale when their feedback comes, their allocations leave the
+in-flight total, the frame's bits are taken as its committed bits plus the
+allocations of the blocks still outstanding, and the stream's ``FB_TIMEOUT``
+error bit is set. For what requests see (rule 2), the timeout acts like a
+feedback accepted in its cycle. ``FB_TIMEOUT`` must be below
+``GUARD_CYCLES``.
+
+A feedback that never comes keeps its entry until reset. Each port has 384
+entries, enough for 256 outstanding blocks at the specified load plus those in
+flight.
+
+Buffer
+~~~~~~
+
+Each stream has a leaky bucket. It starts at ``BUF_INIT`` when the stream
+starts. Counting feedback adds its bits. A taken frame end subtracts
+``BITS_PER_FRAME`` first; a result below zero is clamped to zero and sets
+``BUF_UNDERFLOW``. After feedback is added, a fullness above ``BUF_SIZE`` sets
+``BUF_OVERFLOW`` (the fullness is not clamped). In one cycle the frame end is
+applied before the feedback.
+
+Block QP
+--------
+
+This section defines the QP of a served request bit for bit. All values are
+integers; ``>>`` is an arithmetic shift to the right (floor), ``msb(x)`` is
+the index of the highest set bit of x > 0, and ``clamp(x, lo, hi)`` is
+``min(max(x, lo), hi)``.
+
+Inputs
+~~~~~~
+
+From the request: ``mad``, ``vod``, ``p0``, ``v`` (block).
+
+From the record of the request's frame (prepared by the job of frame f - 2, or
+by the start work for frames 0 and 1): T (``target``, signed), N
+(``blocks``), ``frame_qp``, ``qp_min``, ``qp_max``, the level's model
+parameters ``sigma`` (u4.12), ``xi2`` (s19.4, bits per block) and
+``log2_xi1`` (s7.12), ``cprev`` and ``cprev_valid`` (the level's previous
+average complexity), ``buf_high``, ``buf_low`` and ``buf_step``.
+
+From the frame's running sums over the stream's earlier served blocks of the
+same frame: A (allocations) and SumC (complexity). Both are 0 for the first
+served block of a frame.
+
+From the ledger, sampled as rule 2 says: D, the committed bits minus the
+allocations of the frame's blocks whose bits counted; F, the buffer fullness;
+and I, the stream's in-flight allocations (the allocations of its served
+blocks whose bits have not counted, excluding timed-out frames), with rule 3
+applied.
+
+From the registers: ``MAD_MAX``, ``VOD_MAX``, ``P0_MAX``, ``BLOCK_CAP`` (k).
+
+Steps
+~~~~~
+
+1. Clamp. ``mad = min(mad, MAD_MAX)``, likewise ``vod`` and ``p0``; a
+   block index at or above N is taken as N - 1. Any of these sets status
+   CLAMPED and the ``STAT_CLAMPED`` error bit.
+2. Square roots. ``sm = isqrt(mad << 8)``, ``sv = isqrt(vod << 8)``, where
+   ``isqrt`` is the floor of the square root. Both are u10.6.
+3. Complexity and model numerator.
+   ``C = ((sv + sm) * INV1P0[p0]) >> 15`` (u12.6) and
+   ``NM = ((sigma * sv) >> 12) + sm`` (u15.6).
+4. Remaining bits. ``R = T - A - D`` and ``Rem = N - v``.
+5. Share operands.
+
+   * v = 0 and ``cprev_valid``: ``num = C``, ``den = C + cprev * (N - 1)``;
+   * v = 0 otherwise: ``num = 1``, ``den = N``;
+   * v > 0: ``num = C * v``, ``den = C * v + SumC * (N - v - 1)``;
+   * if then ``den = 0``: ``num = 1``, ``den = Rem``.
+
+6. Ratio. For 0 < num <= den, ``ratio(num, den)`` is a mantissa and a shift:
+   ``mn = norm16(num)``, ``md = norm16(den)``,
+   ``q = floor(mn * 4096 / md)`` (13 bits, 2048 < q < 8192) and
+   ``s = 12 + msb(den) - msb(num)``, so the ratio is ``q / 2^s``. Here ``norm16(x)`` shifts x so that its
+   highest set bit lands on bit 15, dropping the bits shifted out:
+   ``x << (15 - msb(x))`` if ``msb(x) <= 15``, else ``x >> (msb(x) - 15)``.
+7. Block target. If R <= 0, B = 0. Otherwise
+   ``Bs = (R * q) >> s`` for the share, and, if k < Rem,
+   ``Bc = (R * qk) >> sk`` with ``(qk, sk) = ratio(k, Rem)``, else
+   ``Bc = R``. ``B = min(Bs, Bc, 2^20 - 1)``.
+8. Model inversion.
+
+   * If NM = 0, ``raw = qp_min``.
+   * Else if ``(B << 4) <= xi2``, ``raw = qp_max``.
+   * Else, with ``X = (B << 4) - xi2``:
+     ``lq = LOG2(NM) - 6*4096 - 2 * (LOG2(X) - 4*4096 - log2_xi1)`` (log2 Q
+     in s.12), ``q12 = 6 * lq + 4 * 4096`` and
+     ``raw = clamp((q12 + 2048) >> 12, 0, 63)``.
+
+9. Clamps, in this order.
+
+   * Frame: ``qp = clamp(raw, frame_qp - 2, frame_qp + 2)``.
+   * Buffer: with predicted fullness ``PF = F + I``, if ``PF > buf_high`` then
+     ``qp = max(qp, frame_qp + buf_step)``, else if ``PF < buf_low`` then
+     ``qp = min(qp, frame_qp - buf_step)``.
+   * Limits: ``qp = clamp(qp, qp_min, qp_max)``.
+
+10. Update. B is the block's allocation. It is added to A and to I, C to
+    SumC, and ``mad``, ``vod``, ``p0`` and ``qp`` (clamped values) to the
+    frame's sums, whose count grows by one.
+
+Tables
+~~~~~~
+
+The tables are constants. The generator script in ``rtl/`` writes them, and a
+reference model computes them from these formulas.
+
+* ``INV1P0[p] = floor((2^23 + (256 + p) / 2) / (256 + p))`` with integer
+  division, for p = 0 to 255 (u1.15, 32768 down to 16416).
+* ``LOG2(x)`` for x > 0: with ``e = msb(x)`` and m the 8 bits below the
+  highest set bit (``(x << (8 - e)) & 255`` if e < 8, else
+  ``(x >> (e - 8)) & 255``), ``LOG2(x) = 4096 * e + LOG2_TAB[m]`` where
+  ``LOG2_TAB[m] = round(4096 * log2(1 + m / 256))`` (0 to 4088).
+* ``EXP2_TAB[m] = round(32768 * 2^(m / 256))`` for m = 0 to 255 (u2.15),
+  used by the fit to turn a mean QP into a quantization step.
+
+Rounding is to nearest with ties away from zero wherever a formula says
+``round``; no table entry is a tie.
+
+Frame records
+-------------
+
+The job of frame f prepares the record of frame f + 2, and the start work
+prepares frames 0 and 1. Let l be the level of the record's frame.
+
+* ``target`` T is ``BITS_PER_FRAME``. The budget-based allocation (intra
+  period, HGOP, level and sensitivity) is specified with the fit below and is
+  not built yet.
+* ``frame_qp`` is the initial-QP rule:
+  ``qp0 = INITQP_QP[n]`` where n is the number of thresholds i (0 to 4) of the
+  stream's resolution class with ``BITS_PER_FRAME >= INITQP_THRESH[class][i]
+  * N`` (thresholds are bits per pixel in u4.8, and a block has 256 pixels), so
+  n = 0 gives ``INITQP_QP[0]``. Then ``frame_qp = qp0`` for level 0 and
+  ``qp0 + l + 1`` above it, clamped to ``[qp_min, qp_max]``.
+* The model parameters are the level's current ones. Until the fit is built,
+  these are the defaults ``DEF_SIGMA``, ``DEF_XI2`` and ``DEF_LOG2_XI1`` of
+  the level, written when the stream starts.
+* ``cprev`` is the average complexity ``floor(SumC / count)`` of the last
+  frame of level l whose job has run and which had at least one served block,
+  and ``cprev_valid`` says whether there is one. The job of frame f updates
+  its own level's value before it prepares record f + 2.
+* N, the QP limits and the buffer marks come from the stream's configuration.
+
+Each job also writes a history entry for its frame's level when the frame had
+at least one served block: bits per block ``floor(16 * bits / count)``
+(u20.4), mean QP ``floor(16 * SumQP / count)`` (u6.4), and the mean MAD and
+VOD ``floor(Sum / count)``. Here ``bits`` is the frame's exact total or, after
+a timeout, the estimate. The history is kept as a ring of 16 per level and is
+read through the context debug window.
+
+Fit number format
+~~~~~~~~~~~~~~~~~
+
+The fit works on values ``m * 2^e`` with a signed 32-bit mantissa m, which is
+normalized so that bit 30 differs from bit 31 unless m is zero, and a signed
+8-bit exponent e. Sums, products and quotients are normalized after each
+operation by truncation toward minus infinity. Conversions to the stored
+formats (u4.12, s19.4, s7.12 through ``LOG2``) truncate the same way. The
+three-step fit, the predictor and the budget-based allocation are not built
+yet, and their steps will be specified here bit for bit when they are.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte addresses. Writes honour
+``apb_pstrb``. Reads of write-only bits return 0. An access to an address not
+listed here completes with ``apb_pslverr`` high and has no effect. A write to
+a read-only register is ignored without error. ``apb_pready`` may be held low
+for wait states (an access to the shadow configuration takes up to four
+cycles). ``apb_pprot`` is ignored.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D524301
+     - identification
+   * - 0x0008
+     - ``TIMESTAMP``
+     - RO
+     - 0
+     - free-running cycle count
+   * - 0x0010
+     - ``IRQ_SUMMARY_LO``
+     - RO
+     - 0
+     - bit s: stream s (0 to 31) has an enabled error bit set
+   * - 0x0014
+     - ``IRQ_SUMMARY_HI``
+     - RO
+     - 0
+     - bit s: stream 32 + s
+   * - 0x0018
+     - ``GUARD_CYCLES``
+     - RW
+     - 30000
+     - [14:0] frame-end spacing, start and flush time
+   * - 0x001C
+     - ``FB_TIMEOUT``
+     - RW
+     - 16000
+     - [14:0] feedback timeout after a frame end
+   * - 0x0020
+     - ``MAD_MAX``
+     - RW
+     - 0xFFFF
+     - [15:0]
+   * - 0x0024
+     - ``VOD_MAX``
+     - RW
+     - 0xFFFFFF
+     - [23:0]
+   * - 0x0028
+     - ``P0_MAX``
+     - RW
+     - 0xFF
+     - [7:0]
+   * - 0x002C
+     - ``BLOCK_CAP``
+     - RW
+     - 4
+     - [7:0] k, block target at most k times the even share, k >= 1
+   * - 0x0030
+     - ``FALLBACK_QP``
+     - RW
+     - 32
+     - [5:0] QP of gated responses
+   * - 0x0040 + 4 * (5c + i)
+     - ``INITQP_THRESH[c][i]``
+     - RW
+     - see below
+     - [11:0] threshold i of resolution class c, bits per pixel, u4.8
+   * - 0x0080 + 4n
+     - ``INITQP_QP[n]``
+     - RW
+     - 40, 35, 30, 25, 20, 15
+     - [5:0] initial QP for n thresholds met
+   * - 0x00A0 + 16l
+     - ``DEF_SIGMA[l]``
+     - RW
+     - 0x1000
+     - [15:0] default sigma of level l, u4.12
+   * - 0x00A4 + 16l
+     - ``DEF_XI2[l]``
+     - RW
+     - 0
+     - [23:0] default xi2, s19.4
+   * - 0x00A8 + 16l
+     - ``DEF_LOG2_XI1[l]``
+     - RW
+     - 0x07000
+     - [19:0] default log2 xi1, s7.12
+   * - 0x0100
+     - ``CTX_DBG_ADDR``
+     - RW
+     - 0
+     - [30:28] bank, [12:0] word; a write starts a read
+   * - 0x0104
+     - ``CTX_DBG_STATUS``
+     - RO
+     - 0
+     - [0] read in progress
+   * - 0x0120 + 4j
+     - ``CTX_DBG_DATA[j]``
+     - RO
+     - 0
+     - word bits 32j + 31 to 32j, j = 0 to 7
+
+The threshold defaults are the paper's (Section V, equation 45): class 0 (QCIF
+and smaller) 77, 102, 128, 154, 179; class 1 (up to CIF) 77, 179, 256, 358,
+435; class 2 (larger) 154, 256, 307, 614, 768.
+
+Per-stream registers
+~~~~~~~~~~~~~~~~~~~~
+
+Stream s has 32 words at ``0x2000 + 0x80 * s``. Offsets 0x00 to 0x20 are the
+shadow configuration, held in a RAM and not reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x00
+     - ``CFG0``
+     - RW
+     - [1:0] port, [3:2] resolution class, [6:4] gop_log2 (0 to 4),
+       [13:8] qp_min, [21:16] qp_max, [27:24] buf_step
+   * - 0x04
+     - ``CFG1``
+     - RW
+     - [17:0] blocks per frame N (1 to 138,240), [29:24] hgops per intra
+       period (1 to 63)
+   * - 0x08
+     - ``BITS_PER_FRAME``
+     - RW
+     - [31:0] target bits per frame, drained from the buffer at each frame end
+   * - 0x0C
+     - ``BUF_SIZE``
+     - RW
+     - [31:0]
+   * - 0x10
+     - ``BUF_INIT``
+     - RW
+     - [31:0] fullness at start
+   * - 0x14
+     - ``BUF_HIGH``
+     - RW
+     - [31:0] high watermark
+   * - 0x18
+     - ``BUF_LOW``
+     - RW
+     - [31:0] low watermark
+   * - 0x1C
+     - ``WEIGHTS_A``
+     - RW
+     - level weights u4.4: [7:0] I, [15:8] P, [23:16] B1, [31:24] B2
+   * - 0x20
+     - ``WEIGHTS_B``
+     - RW
+     - [7:0] B3, [15:8] B4
+   * - 0x40
+     - ``CTRL``
+     - RW
+     - [0] enable; [1] flush, write 1 to flush, reads 0; [2] commit, write 1
+       to commit, reads 1 while a commit is pending
+   * - 0x44
+     - ``STATUS``
+     - RO
+     - [1:0] state (0 DISABLED, 1 STARTING, 2 ACTIVE, 3 FLUSHING), [6:4]
+       generation, [31:16] current frame index
+   * - 0x48
+     - ``JOB_FRAME``
+     - RO
+     - [15:0] frame of the last finished job, [31] a job has finished
+   * - 0x4C
+     - ``JOB_TIME``
+     - RO
+     - ``TIMESTAMP`` when the last job finished
+   * - 0x50
+     - ``FULLNESS``
+     - RO
+     - buffer fullness, signed
+   * - 0x54
+     - ``ERROR``
+     - W1C
+     - error bits, see below
+   * - 0x58
+     - ``ERROR_ENABLE``
+     - RW
+     - interrupt enable per error bit, reset 0
+   * - 0x60
+     - ``LEDGER_ALLOC``
+     - RO
+     - allocations of the current frame
+   * - 0x64
+     - ``LEDGER_COMMITTED``
+     - RO
+     - committed bits of the current frame
+   * - 0x68
+     - ``LEDGER_OUTSTANDING``
+     - RO
+     - [17:0] blocks of the current frame without counted feedback
+   * - 0x6C
+     - ``LEDGER_INFLIGHT``
+     - RO
+     - in-flight allocations I
+
+Shadow writes to a STARTING stream, or while a commit is pending, complete
+with ``apb_pslverr`` and have no effect. The shadow fields are checked when
+the stream starts: N = 0, G > 16,
+``hgops`` = 0 or ``qp_min > qp_max`` or ``qp_max > 51`` are taken as N = 1,
+G = 16, ``hgops`` = 1 and ``qp_max = min(qp_max, 51)``, ``qp_min =
+min(qp_min, qp_max)``.
+
+``mrc_host_irq`` is high while any stream has an error bit set whose enable
+bit is set. ``IRQ_SUMMARY`` shows the same per stream.
+
+Error bits
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set by
+   * - 0
+     - ``STAT_CLAMPED``
+     - a served request with a statistic above its maximum or a block index
+       at or above N
+   * - 1
+     - ``NOT_ACTIVE``
+     - a request for a stream that is not ACTIVE
+   * - 2
+     - ``WRONG_PORT``
+     - a request on a port the stream is not bound to
+   * - 3
+     - ``BAD_FRAME``
+     - a request whose frame is not the stream's current frame
+   * - 4
+     - ``UNKNOWN_FB``
+     - unknown feedback naming the stream
+   * - 5
+     - ``FE_IGNORED``
+     - a frame end that is not taken
+   * - 6
+     - ``BUF_OVERFLOW``
+     - fullness above ``BUF_SIZE`` after feedback
+   * - 7
+     - ``BUF_UNDERFLOW``
+     - fullness below zero at a frame end
+   * - 8
+     - ``FB_TIMEOUT``
+     - a frame timed out
+   * - 9
+     - ``NO_RECORD``
+     - a request whose frame had no record
+
+Each error is charged to the stream it names and to no other. An error bit
+becomes visible over APB within 8 cycles of the transfer that set it.
+
+Commit
+~~~~~~
+
+Not built yet. A commit written in cycle t is carried by the first frame end
+of the stream taken after t, say that of frame f. The job of frame f and later
+jobs apply the weights and limits (weights, QP limits, watermarks and step) at
+the first HGOP boundary at or after frame f + 2 and the rate and structure
+(bits per frame, G, ``hgops``, N, resolution class and buffer size) at the
+first intra-period boundary at or after frame f + 2. ``CTRL.commit`` reads 1
+until both are applied, and shadow writes in that time complete with
+``apb_pslverr`` and no effect. The port binding changes only when a stream
+starts.
+
+Where transfers meet
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - meeting
+     - outcome
+   * - frame end and request of one stream in one cycle
+     - the request belongs to the new frame (rule 1)
+   * - request and feedback of one stream in one cycle
+     - the request does not see the feedback
+   * - request and flush or enable write in one cycle
+     - the request sees the old state
+   * - two feedbacks naming one entry in one cycle
+     - impossible, an entry lives in one port's pool
+   * - feedback and the frame's timeout in one cycle
+     - the feedback does not count
+   * - frame end and feedback of one stream in one cycle
+     - drain first, then the feedback's bits
+   * - requests on several ports in one cycle
+     - the order of service is free, each port's responses keep their order
+   * - frame end of many streams in one cycle
+     - jobs in ascending stream order
+   * - APB read of ``ERROR`` and an error event in one cycle
+     - the read may or may not show the new bit; a W1C write never clears a
+       bit set in the same cycle
+   * - shadow write and the stream's start reading its shadow
+     - shadow writes to a STARTING stream complete with ``apb_pslverr`` and
+       no effect, so the start sees exactly the writes accepted before it
+
+Load and latency
+----------------
+
+The specified load is one request per 48 cycles on each port, one per 12 in
+aggregate, with the entropy coders at most 256 blocks behind their port's
+requests and responses taken without backpressure. At that load every
+response is valid within 40 cycles of its request's acceptance. Requests
+closer together, and above all two of one stream less than 24 cycles apart,
+are served correctly but may wait longer.
