@@ -1,0 +1,97 @@
+# ARGUMENTS
+# Words are key=value. lib, dont_use and parameter may repeat.
+set option [dict create full 1 threads 1]
+set libs {}
+set dont_use {}
+set parameters {}
+foreach word $argv {
+  set key [string range $word 0 [expr {[string first = $word] - 1}]]
+  set value [string range $word [expr {[string first = $word] + 1}] end]
+  switch -- $key {
+    lib { lappend libs $value }
+    dont_use { lappend dont_use $value }
+    parameter { lappend parameters $value }
+    default { dict set option $key $value }
+  }
+}
+foreach key {top files out sdc} {
+  if {![dict exists $option $key]} {
+    puts stderr "synth.tcl: $key= is missing"
+    exit 2
+  }
+}
+set top [dict get $option top]
+set out [dict get $option out]
+
+# SOURCES
+# A unit synthesized alone reads only the listed files that exist, so units
+# can be built before the top level lands. The full design needs them all.
+set sources {}
+set list_file [open [dict get $option files]]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  if {[file exists $line]} {
+    lappend sources $line
+  } elseif {[dict get $option full]} {
+    puts stderr "synth.tcl: $line is missing"
+    exit 2
+  } else {
+    puts "synth.tcl: $line is missing and left out"
+  }
+}
+close $list_file
+
+# LIBRARIES
+foreach lib $libs {
+  read_liberty $lib
+}
+if {[llength $dont_use] > 0} {
+  set_dont_use $dont_use
+}
+set_thread_count [dict get $option threads]
+
+# DESIGN
+set read_options [list -top $top]
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
+}
+set_design_rules -same_polarity
+read_rtl {*}$read_options {*}$sources
+read_sdc [dict get $option sdc]
+synthesize
+
+# REPORTS
+# Timing is reported at the period of the SDC, also where synthesis relaxed it.
+set slack [worst_slack -max -as_given]
+report_worst_slack -max -as_given > $out/slack.rpt
+if {$slack < 0} {
+  report_checks -path_count 200 -slack_max 0 -as_given > $out/failing_paths.rpt
+} else {
+  report_checks -path_count 5 -as_given > $out/failing_paths.rpt
+}
+report_cell_usage > $out/cells.rpt
+report_design_area > $out/area.rpt
+write_netlist $out/$top.v
+
+set cells_file [open $out/cells.rpt]
+set cells_text [read $cells_file]
+close $cells_file
+if {![regexp {(\d+)\s+([\d.]+)\s+cells} $cells_text -> cell_count cell_area]} {
+  puts stderr "synth.tcl: no cell count in $out/cells.rpt"
+  exit 2
+}
+
+set summary [format "%s: worst setup slack %.1f ps, %d cells, area %.1f" \
+  $top $slack $cell_count $cell_area]
+set summary_file [open $out/summary.txt w]
+puts $summary_file $summary
+close $summary_file
+puts $summary
+
+if {$slack < 0} {
+  puts "synth.tcl: setup fails, see $out/failing_paths.rpt"
+  exit 1
+}

@@ -1,0 +1,30 @@
+# SIMULATOR
+# Poppy keeps its compiled image in the cache folder, so each suite compiles
+# once and every later run of the same sources starts from that image.
+SIM_CACHE := $(BUILD_DIR)/sim/cache
+SIM_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE)
+
+# $(call sim_build,FILE_LIST,TOP,C_SOURCES)
+sim_build = mkdir -p $(SIM_CACHE) && poppy elab $(SIM_FLAGS) -f $(1) $(3) --top $(2)
+
+# $(call sim_run,FILE_LIST,TOP,C_SOURCES) gives the template that dv/run_tests.py fills in
+sim_run = poppy sim $(SIM_FLAGS) -f $(1) $(3) --top $(2) --seed {seed} +seed={seed} \
+  +test={test} {plusargs}
+
+# SYNTHESIS LINT
+# Macro models are trusted and stay black boxes.
+synth_lint_macros = $(foreach model,$(shell cat $(MACRO_LIST)),--ours $(model)) \
+  $(foreach macro,$(MACRO_NAMES),--blackbox $(macro))
+
+# $(call synth_lint,FILE_LIST,TOP)
+synth_lint = gatesyn lint --top $(2) --rules chip --no-latches $(synth_lint_macros) -f $(1)
+
+# SYNTHESIS
+SYNTH_THREADS ?= 4
+
+# $(call synth_run,FILE_LIST,TOP,OUT_DIR)
+synth_run = gatesyn tools/synth.tcl top=$(2) files=$(1) out=$(3) sdc=$(SDC) \
+  full=$(if $(filter $(TOP),$(2)),1,0) threads=$(SYNTH_THREADS) \
+  $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),lib=$(lib)) \
+  $(foreach cell,$(DONT_USE),'dont_use=$(cell)') \
+  $(foreach parameter,$(SYNTH_PARAMS),'parameter=$(parameter)')
