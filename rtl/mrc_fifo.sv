@@ -43,7 +43,15 @@ module mrc_fifo #(
     end
   end
 
-  assign pop_data = entry_q[read_index_q];
+  // An AND-OR select keeps a non-power-of-two depth free of reads past the end.
+  always_comb begin
+    pop_data = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (read_index_q == INDEX_W'(index)) begin
+        pop_data = entry_q[index];
+      end
+    end
+  end
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
