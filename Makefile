@@ -1,0 +1,131 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+# DESIGN
+TOP := mrc_top
+UNIT ?= $(TOP)
+RTL_LIST := rtl/mrc.f
+MACRO_LIST := dv/macros.f
+MACRO_NAMES := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+
+# TESTBENCH
+TB_TOP := tb
+TB_LIST := dv/tb.f
+MODEL_LIST := dv/model.list
+TEST_LIST := dv/tests/list
+KNOWN_ISSUES := dv/tests/known_issues
+UNIT_TB_TOP := mrc_leaf_tb
+UNIT_TB_LIST := dv/tests/unit/unit.f
+UNIT_TEST_LIST := dv/tests/unit/list
+RUN_TESTS := python3 dv/run_tests.py
+JOBS ?= 2
+TEST_TIMEOUT ?= 1800
+
+# PDK
+# The slow corner of the RVT cells, with the macros last because the first
+# Liberty file sets the time unit (picoseconds).
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SLOW_LIBS := \
+  $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS := $(foreach macro,$(MACRO_NAMES),$(LIB_DIR)/$(macro).lib)
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SDC := syn/constraints.sdc
+SYNTH_PARAMS ?=
+
+BUILD_DIR := build
+VERILATOR_DIR := $(BUILD_DIR)/verilator
+VERILATOR_FLAGS := --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -j 2
+MODEL_CFLAGS := -O2 -fPIC
+
+include tools/tools.mk
+
+.PHONY: help lint lint-verilator lint-slang test test-unit test-top test-verilator \
+  test-verilator-unit test-verilator-top elab synth clean
+
+help:
+	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
+	@echo "make test            unit and top-level tests in the simulator"
+	@echo "make test-verilator  the same tests built with Verilator"
+	@echo "make elab            synthesis lint of $(RTL_LIST): no latches, loops,"
+	@echo "                     undriven or multiply driven nets"
+	@echo "make synth           synthesis of $(TOP) at the ASAP7 slow corner"
+	@echo "make synth UNIT=m    synthesis of one module alone, with the same SDC"
+	@echo "                     (SYNTH_PARAMS='NAME=VALUE ...' sets its parameters)"
+	@echo "Logs and reports go to $(BUILD_DIR)/. JOBS=$(JOBS) tests run at once."
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_LIST) -f $(MACRO_LIST) \
+	  --top-module $(TOP)
+
+lint-slang:
+	slang -Wextra -Werror -f lint/slang.f -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP)
+
+# SIMULATION
+# Each suite builds once, then runs every listed test from that build.
+model_sources = $(shell cat $(MODEL_LIST))
+
+test: test-unit test-top
+
+test-unit: $(UNIT_TB_LIST) $(UNIT_TEST_LIST)
+	$(RUN_TESTS) --suite unit --list $(UNIT_TEST_LIST) --logs $(BUILD_DIR)/test/unit \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build "$(call sim_build,$(UNIT_TB_LIST),$(UNIT_TB_TOP),)" \
+	  --run "$(call sim_run,$(UNIT_TB_LIST),$(UNIT_TB_TOP),)"
+
+test-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
+	$(RUN_TESTS) --suite top --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) \
+	  --logs $(BUILD_DIR)/test/top --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build "$(call sim_build,$(TB_LIST),$(TB_TOP),$(model_sources))" \
+	  --run "$(call sim_run,$(TB_LIST),$(TB_TOP),$(model_sources))"
+
+# VERILATOR
+# The C model is compiled as C on its own, because Verilator would compile a
+# .c source as C++ and the DPI names would no longer link.
+verilator_run = $(1) +verilator+seed+{seed} +verilator+rand+reset+2 +seed={seed} \
+  +test={test} {plusargs}
+
+test-verilator: test-verilator-unit test-verilator-top
+
+test-verilator-unit: $(UNIT_TB_LIST) $(UNIT_TEST_LIST)
+	mkdir -p $(VERILATOR_DIR)
+	$(RUN_TESTS) --suite verilator-unit --list $(UNIT_TEST_LIST) \
+	  --logs $(BUILD_DIR)/test/verilator-unit --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build "verilator $(VERILATOR_FLAGS) -f $(UNIT_TB_LIST) --top-module $(UNIT_TB_TOP) \
+	    -Mdir $(VERILATOR_DIR)/unit -o V$(UNIT_TB_TOP)" \
+	  --run "$(call verilator_run,$(VERILATOR_DIR)/unit/V$(UNIT_TB_TOP))"
+
+test-verilator-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
+	rm -rf $(VERILATOR_DIR)/model
+	mkdir -p $(VERILATOR_DIR)/model
+	for source in $(model_sources); do \
+	  gcc $(MODEL_CFLAGS) -c $$source -o $(VERILATOR_DIR)/model/$$(basename $$source).o || exit 1; \
+	done
+	$(RUN_TESTS) --suite verilator-top --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) \
+	  --logs $(BUILD_DIR)/test/verilator-top --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build "verilator $(VERILATOR_FLAGS) -f $(TB_LIST) $(abspath $(VERILATOR_DIR))/model/*.o \
+	    --top-module $(TB_TOP) -Mdir $(VERILATOR_DIR)/top -o V$(TB_TOP)" \
+	  --run "$(call verilator_run,$(VERILATOR_DIR)/top/V$(TB_TOP))"
+
+# SYNTHESIS
+elab:
+	mkdir -p $(BUILD_DIR)/elab
+	$(call synth_lint,$(RTL_LIST),$(TOP)) 2>&1 | tee $(BUILD_DIR)/elab/elab.log; \
+	  exit $${PIPESTATUS[0]}
+
+synth:
+	mkdir -p $(BUILD_DIR)/synth/$(UNIT)
+	$(call synth_run,$(RTL_LIST),$(UNIT),$(BUILD_DIR)/synth/$(UNIT)) 2>&1 \
+	  | tee $(BUILD_DIR)/synth/$(UNIT)/synth.log; exit $${PIPESTATUS[0]}
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,4 @@
+`verilator_config
+
+// The package holds constants for every unit, and no one build reads them all.
+lint_off -rule UNUSEDPARAM -file "*rtl/mrc_pkg.sv"
