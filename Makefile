@@ -41,7 +41,7 @@ SYNTH_PARAMS ?=
 
 BUILD_DIR := build
 VERILATOR_DIR := $(BUILD_DIR)/verilator
-VERILATOR_FLAGS := --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -j 2
+VERILATOR_FLAGS := --binary --timing --assert -O2 -CFLAGS -O2 --timescale 1ns/1ps -Wno-fatal -j 2
 MODEL_CFLAGS := -O2 -fPIC
 
 include tools/tools.mk
