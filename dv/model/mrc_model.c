@@ -1,0 +1,1542 @@
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mrc_model.h"
+
+// BUILD LIMITS
+enum {
+  MAX_PORTS = 4,
+  MAX_STREAMS = 64,
+  NUM_LEVELS = 5,
+  NUM_CLASSES = 3,
+  NUM_THRESHOLDS = 5,
+  TAG_SLOTS = 512,
+  HISTORY_DEPTH = 16,
+  FRAME_SLOTS = 4,
+  RECORD_SLOTS = 4,
+  SHADOW_WORDS = 9,
+  WATCH_DEPTH = 16,
+  TRACE_LINES = 48,
+  TRACE_WIDTH = 160
+};
+
+#define NO_CYCLE (-1LL)
+#define ALLOC_LIMIT ((1LL << 20) - 1)
+
+enum { STATE_DISABLED = 0, STATE_STARTING = 1, STATE_ACTIVE = 2, STATE_FLUSHING = 3 };
+
+enum {
+  STATUS_OK = 0,
+  STATUS_CLAMPED = 1,
+  STATUS_INACTIVE = 2,
+  STATUS_PORT = 3,
+  STATUS_FRAME = 4,
+  STATUS_NO_RECORD = 5,
+  STATUS_STREAM = 6
+};
+
+enum {
+  ERR_STAT_CLAMPED = 0,
+  ERR_NOT_ACTIVE = 1,
+  ERR_WRONG_PORT = 2,
+  ERR_BAD_FRAME = 3,
+  ERR_UNKNOWN_FB = 4,
+  ERR_FE_IGNORED = 5,
+  ERR_BUF_OVERFLOW = 6,
+  ERR_BUF_UNDERFLOW = 7,
+  ERR_FB_TIMEOUT = 8,
+  ERR_NO_RECORD = 9,
+  ERR_COUNT = 10
+};
+
+#define ERR_MASK ((1u << ERR_COUNT) - 1)
+
+// Per-stream words that change without an APB write of their own.
+enum {
+  WORD_STATUS,
+  WORD_CTRL,
+  WORD_JOB_FRAME,
+  WORD_FULLNESS,
+  WORD_ERROR,
+  WORD_LEDGER_ALLOC,
+  WORD_LEDGER_COMMITTED,
+  WORD_LEDGER_OUTSTANDING,
+  WORD_LEDGER_INFLIGHT,
+  WORD_COUNT
+};
+
+enum { GLOBAL_IRQ_LO, GLOBAL_IRQ_HI, GLOBAL_IRQ_LINE, GLOBAL_WORD_COUNT };
+
+// SPECIFICATION READINGS
+// Every place where the specification leaves a value open is decided here.
+
+// Error bits, status and ledger words may trail their event by this many
+// cycles, so bits that changed within the window are not predicted.
+#define READING_SETTLE_CYCLES 8
+
+// ratio(0, den) has no mantissa; the share is taken as zero.
+static int reading_ratio_of_zero(void) { return 0; }
+
+// Resolution class 3 has no thresholds; class 2 (larger) is used.
+static uint32_t reading_resolution_class(uint32_t res_class) {
+  return res_class > 2 ? 2 : res_class;
+}
+
+// Position in the HGOP counts frames from the stream start, with the G in
+// force for the frame's record.
+static uint32_t reading_position(uint64_t frame, uint32_t gop_log2) {
+  return (uint32_t)(frame & ((1ull << gop_log2) - 1));
+}
+
+// The 32-bit target and watermarks are two's complement in the record.
+static int64_t reading_signed_word(uint32_t word) { return (int64_t)(int32_t)word; }
+
+// A committed configuration is checked like a started one.
+typedef struct {
+  uint32_t port, res_class, gop_log2, qp_min, qp_max, buf_step;
+  uint32_t blocks, hgops;
+  uint32_t bits_per_frame, buf_size, buf_init, buf_high, buf_low;
+  uint32_t weights_a, weights_b;
+} stream_config;
+
+static void reading_check_config(stream_config* cfg) {
+  if (cfg->blocks == 0) cfg->blocks = 1;
+  if (cfg->gop_log2 > 4) cfg->gop_log2 = 4;
+  if (cfg->hgops == 0) cfg->hgops = 1;
+  if (cfg->qp_max > 51) cfg->qp_max = 51;
+  if (cfg->qp_min > cfg->qp_max) cfg->qp_min = cfg->qp_max;
+}
+
+// MODEL STATE
+typedef struct {
+  int valid;
+  uint64_t frame;
+  uint32_t level;
+  int64_t target;
+  uint32_t blocks, frame_qp, qp_min, qp_max;
+  uint32_t sigma;
+  int64_t xi2, log2_xi1;
+  int cprev_valid;
+  uint64_t cprev;
+  double cprev_real;
+  int64_t buf_high, buf_low;
+  uint32_t buf_step;
+} frame_record;
+
+typedef struct {
+  int used;
+  uint64_t frame;
+  uint32_t level;
+  int closed;
+  long long timeout_cycle;
+  int64_t alloc;
+  int64_t committed;
+  int64_t counted_alloc;
+  int64_t outstanding_alloc;
+  uint32_t outstanding;
+  uint64_t sum_c, sum_mad, sum_vod, sum_p0, sum_qp;
+  uint32_t count;
+  double sum_c_real;
+} ledger_frame;
+
+typedef struct {
+  uint64_t frame;
+  int timed_out;
+  uint32_t bits_avg, qp_avg, mad_avg, vod_avg;
+} history_entry;
+
+typedef struct {
+  uint32_t sigma;
+  int64_t xi2, log2_xi1;
+  int cprev_valid;
+  uint64_t cprev;
+  double cprev_real;
+  history_entry history[HISTORY_DEPTH];
+  int history_count, history_next;
+} level_state;
+
+typedef struct {
+  uint32_t value, known, volatile_bits;
+  long long cycle[WATCH_DEPTH];
+  uint32_t diff[WATCH_DEPTH];
+  int next, count;
+} watch;
+
+typedef struct {
+  int state;
+  long long state_since, next_change;
+  uint64_t generation;
+  uint32_t ctrl_enable;
+  uint32_t shadow[SHADOW_WORDS], shadow_known[SHADOW_WORDS];
+  stream_config cfg;
+  int config_unknown;
+  uint64_t frame;
+  int fe_taken;
+  long long last_fe;
+  frame_record records[RECORD_SLOTS];
+  level_state levels[NUM_LEVELS];
+  ledger_frame frames[FRAME_SLOTS];
+  int64_t fullness, inflight;
+  uint32_t ledger_bits_per_frame, ledger_buf_size;
+  int ledger_update_pending;
+  uint64_t ledger_update_frame;
+  uint32_t ledger_next_bits_per_frame, ledger_next_buf_size;
+  uint32_t errors, errors_unsure, error_enable;
+  long long error_set_cycle[ERR_COUNT];
+  int commit_pending, commit_carried, commit_limits_done, commit_rate_done;
+  long long commit_write_cycle, commit_unknown_until;
+  uint64_t commit_frame;
+  stream_config commit_cfg;
+  uint32_t job_frame_word;
+  long long job_pending_until;
+  int job_frame_uncertain;
+  watch words[WORD_COUNT];
+  char trace[TRACE_LINES][TRACE_WIDTH];
+  int trace_next, trace_count;
+} stream_state;
+
+typedef struct {
+  long long cycle;
+  int port, stream, frame, block;
+  uint32_t mad, vod, p0;
+  uint64_t generation, frame_count;
+  int served;
+  int64_t alloc;
+  int qp, status, twin_qp;
+  int bound, tag, retired;
+} request_entry;
+
+typedef struct {
+  uint32_t guard_cycles, fb_timeout;
+  uint32_t mad_max, vod_max, p0_max, block_cap, fallback_qp;
+  uint32_t initqp_thresh[NUM_CLASSES][NUM_THRESHOLDS];
+  uint32_t initqp_qp[NUM_THRESHOLDS + 1];
+  uint32_t def_sigma[NUM_LEVELS], def_xi2[NUM_LEVELS], def_log2_xi1[NUM_LEVELS];
+  uint32_t ctx_dbg_addr;
+  int ctx_dbg_used;
+} global_regs;
+
+static struct {
+  int num_ports, num_streams;
+  long long now;
+  global_regs regs;
+  stream_state streams[MAX_STREAMS];
+  request_entry* requests;
+  int request_count, request_capacity;
+  int live[MAX_PORTS][TAG_SLOTS];
+  watch global_words[GLOBAL_WORD_COUNT];
+  int faults;
+  uint32_t inv1p0[256];
+  uint32_t log2_tab[256];
+  uint32_t exp2_tab[256];
+} model;
+
+// HELPERS
+static int msb64(uint64_t x) { return 63 - __builtin_clzll(x); }
+
+static int64_t shift_right_floor(int64_t x, int s) {
+  if (s >= 63) return x < 0 ? -1 : 0;
+  return x >= 0 ? (x >> s) : ~((~x) >> s);
+}
+
+static int64_t clamp64(int64_t x, int64_t lo, int64_t hi) {
+  return x < lo ? lo : (x > hi ? hi : x);
+}
+
+static int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
+static int64_t max64(int64_t a, int64_t b) { return a > b ? a : b; }
+
+static uint64_t isqrt64(uint64_t x) {
+  uint64_t root = 0;
+  uint64_t bit = 1ull << 62;
+  while (bit > x) bit >>= 2;
+  while (bit != 0) {
+    if (x >= root + bit) {
+      x -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  return root;
+}
+
+static uint32_t strobe_mask(int strb) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; i++)
+    if (strb & (1 << i)) mask |= 0xFFu << (8 * i);
+  return mask;
+}
+
+static uint32_t merge_write(uint32_t old, uint32_t data, int strb, uint32_t field) {
+  uint32_t bytes = strobe_mask(strb);
+  return ((old & ~bytes) | (data & bytes)) & field;
+}
+
+static int64_t sign_extend(uint32_t value, int width) {
+  uint64_t sign = 1ull << (width - 1);
+  uint64_t v = value & ((1ull << width) - 1);
+  return (int64_t)(v ^ sign) - (int64_t)sign;
+}
+
+static void fault(const char* fmt, ...) {
+  va_list args;
+  model.faults++;
+  fprintf(stderr, "mrcm error: ");
+  va_start(args, fmt);
+  vfprintf(stderr, fmt, args);
+  va_end(args);
+  fprintf(stderr, "\n");
+}
+
+static void trace(stream_state* s, long long cycle, const char* fmt, ...) {
+  va_list args;
+  char* line = s->trace[s->trace_next];
+  int used = snprintf(line, TRACE_WIDTH, "%10lld  ", cycle);
+  va_start(args, fmt);
+  vsnprintf(line + used, (size_t)(TRACE_WIDTH - used), fmt, args);
+  va_end(args);
+  s->trace_next = (s->trace_next + 1) % TRACE_LINES;
+  if (s->trace_count < TRACE_LINES) s->trace_count++;
+}
+
+// TABLES
+static void build_tables(void) {
+  for (int p = 0; p < 256; p++) {
+    uint64_t d = 256 + (uint64_t)p;
+    model.inv1p0[p] = (uint32_t)(((1ull << 23) + d / 2) / d);
+  }
+  for (int m = 0; m < 256; m++) {
+    model.log2_tab[m] = (uint32_t)floor(4096.0 * log2(1.0 + m / 256.0) + 0.5);
+    model.exp2_tab[m] = (uint32_t)floor(32768.0 * pow(2.0, m / 256.0) + 0.5);
+  }
+}
+
+static int64_t log2_fixed(uint64_t x) {
+  int e = msb64(x);
+  uint32_t m = e < 8 ? (uint32_t)((x << (8 - e)) & 255) : (uint32_t)((x >> (e - 8)) & 255);
+  return 4096 * (int64_t)e + model.log2_tab[m];
+}
+
+// CODING STRUCTURE
+static uint32_t level_of_position(uint32_t gop_log2, uint32_t position) {
+  static const uint8_t g2[2] = {0, 1};
+  static const uint8_t g4[4] = {0, 1, 2, 2};
+  static const uint8_t g8[8] = {0, 1, 2, 3, 3, 2, 3, 3};
+  static const uint8_t g16[16] = {0, 1, 2, 3, 4, 4, 3, 4, 4, 2, 3, 4, 4, 3, 4, 4};
+  switch (gop_log2) {
+    case 0: return 0;
+    case 1: return g2[position & 1];
+    case 2: return g4[position & 3];
+    case 3: return g8[position & 7];
+    default: return g16[position & 15];
+  }
+}
+
+static uint32_t level_of_frame(const stream_config* cfg, uint64_t frame) {
+  return level_of_position(cfg->gop_log2, reading_position(frame, cfg->gop_log2));
+}
+
+// WATCHED WORDS
+static void watch_reset(watch* w, uint32_t value, uint32_t known, uint32_t volatile_bits) {
+  memset(w, 0, sizeof(*w));
+  w->value = value;
+  w->known = known;
+  w->volatile_bits = volatile_bits;
+}
+
+static void watch_update(watch* w, long long cycle, uint32_t value, uint32_t known) {
+  uint32_t diff = ((w->value ^ value) | (w->known ^ known)) & w->volatile_bits;
+  w->value = value;
+  w->known = known;
+  if (diff == 0) return;
+  w->cycle[w->next] = cycle;
+  w->diff[w->next] = diff;
+  w->next = (w->next + 1) % WATCH_DEPTH;
+  if (w->count < WATCH_DEPTH) w->count++;
+}
+
+static uint32_t watch_unsettled(const watch* w, long long cycle) {
+  uint32_t unsettled = 0;
+  long long oldest = NO_CYCLE;
+  for (int i = 0; i < w->count; i++) {
+    if (w->cycle[i] > cycle - READING_SETTLE_CYCLES) unsettled |= w->diff[i];
+    if (oldest == NO_CYCLE || w->cycle[i] < oldest) oldest = w->cycle[i];
+  }
+  if (w->count == WATCH_DEPTH && oldest > cycle - READING_SETTLE_CYCLES) unsettled = w->volatile_bits;
+  return unsettled;
+}
+
+static ledger_frame* find_frame(stream_state* s, uint64_t frame) {
+  for (int i = 0; i < FRAME_SLOTS; i++)
+    if (s->frames[i].used && s->frames[i].frame == frame) return &s->frames[i];
+  return NULL;
+}
+
+static void stream_words(stream_state* s, long long cycle, uint32_t value[], uint32_t known[]) {
+  int active = s->state == STATE_ACTIVE;
+  ledger_frame* current = active ? find_frame(s, s->frame) : NULL;
+
+  value[WORD_STATUS] = (uint32_t)s->state | (uint32_t)((s->generation & 7) << 4);
+  known[WORD_STATUS] = 0xFFFFFFFFu;
+  if (active)
+    value[WORD_STATUS] |= (uint32_t)((s->frame & 0xFFFF) << 16);
+  else
+    known[WORD_STATUS] = 0x0000FFFFu;
+
+  value[WORD_CTRL] = s->ctrl_enable | (s->commit_pending ? 4u : 0u);
+  known[WORD_CTRL] = cycle < s->commit_unknown_until ? ~4u : 0xFFFFFFFFu;
+
+  value[WORD_JOB_FRAME] = s->job_frame_word;
+  known[WORD_JOB_FRAME] =
+      (cycle < s->job_pending_until || s->job_frame_uncertain) ? 0u : 0xFFFFFFFFu;
+
+  value[WORD_FULLNESS] = (uint32_t)s->fullness;
+  value[WORD_LEDGER_INFLIGHT] = (uint32_t)s->inflight;
+  value[WORD_LEDGER_ALLOC] = current ? (uint32_t)current->alloc : 0;
+  value[WORD_LEDGER_COMMITTED] = current ? (uint32_t)current->committed : 0;
+  value[WORD_LEDGER_OUTSTANDING] = current ? (current->outstanding & 0x3FFFF) : 0;
+  known[WORD_FULLNESS] = active ? 0xFFFFFFFFu : 0;
+  known[WORD_LEDGER_INFLIGHT] = known[WORD_FULLNESS];
+  known[WORD_LEDGER_ALLOC] = known[WORD_FULLNESS];
+  known[WORD_LEDGER_COMMITTED] = known[WORD_FULLNESS];
+  known[WORD_LEDGER_OUTSTANDING] = known[WORD_FULLNESS];
+
+  value[WORD_ERROR] = s->errors;
+  known[WORD_ERROR] = ~s->errors_unsure;
+}
+
+// IRQ summary per stream: bit 0 value, bit 1 known.
+static int stream_irq(const stream_state* s) {
+  uint32_t sure = s->errors & ~s->errors_unsure & s->error_enable;
+  uint32_t maybe = s->errors_unsure & s->error_enable;
+  if (sure) return 3;
+  if (maybe) return 0;
+  return 2;
+}
+
+static void global_words(uint32_t value[], uint32_t known[]) {
+  int line_sure = 0, line_maybe = 0;
+  for (int i = 0; i < GLOBAL_WORD_COUNT; i++) value[i] = known[i] = 0;
+  for (int i = 0; i < model.num_streams; i++) {
+    int irq = stream_irq(&model.streams[i]);
+    int word = i < 32 ? GLOBAL_IRQ_LO : GLOBAL_IRQ_HI;
+    uint32_t bit = 1u << (i & 31);
+    if (irq & 1) value[word] |= bit;
+    if (irq & 2) known[word] |= bit;
+    if (irq == 3) line_sure = 1;
+    if (irq == 0) line_maybe = 1;
+  }
+  for (int i = model.num_streams; i < MAX_STREAMS; i++)
+    known[i < 32 ? GLOBAL_IRQ_LO : GLOBAL_IRQ_HI] |= 1u << (i & 31);
+  value[GLOBAL_IRQ_LINE] = (uint32_t)line_sure;
+  known[GLOBAL_IRQ_LINE] = (line_sure || !line_maybe) ? 1u : 0u;
+}
+
+static void refresh(stream_state* s, long long cycle) {
+  uint32_t value[WORD_COUNT], known[WORD_COUNT];
+  uint32_t gvalue[GLOBAL_WORD_COUNT], gknown[GLOBAL_WORD_COUNT];
+  stream_words(s, cycle, value, known);
+  for (int i = 0; i < WORD_COUNT; i++) watch_update(&s->words[i], cycle, value[i], known[i]);
+  global_words(gvalue, gknown);
+  for (int i = 0; i < GLOBAL_WORD_COUNT; i++)
+    watch_update(&model.global_words[i], cycle, gvalue[i], gknown[i]);
+}
+
+// ERROR BITS
+static void set_error(stream_state* s, int bit, long long cycle) {
+  s->errors |= 1u << bit;
+  s->errors_unsure &= ~(1u << bit);
+  s->error_set_cycle[bit] = cycle;
+  trace(s, cycle, "set errbit %d", bit);
+  refresh(s, cycle);
+}
+
+// A W1C in the cycles after an event may meet the bit still on its way in,
+// so the result is left open until the next event or a later W1C.
+static void clear_errors(stream_state* s, uint32_t bits, long long cycle) {
+  for (int bit = 0; bit < ERR_COUNT; bit++) {
+    uint32_t one = 1u << bit;
+    if (!(bits & one) || !((s->errors | s->errors_unsure) & one)) continue;
+    if (s->error_set_cycle[bit] == cycle) continue;
+    s->errors &= ~one;
+    if (s->error_set_cycle[bit] != NO_CYCLE &&
+        cycle - s->error_set_cycle[bit] < READING_SETTLE_CYCLES)
+      s->errors_unsure |= one;
+    else
+      s->errors_unsure &= ~one;
+  }
+  trace(s, cycle, "w1c %03x -> errbits %03x unsure %03x", bits, s->errors, s->errors_unsure);
+  refresh(s, cycle + 1);
+}
+
+// CONFIGURATION
+static const uint32_t shadow_fields[SHADOW_WORDS] = {
+    0x0F3F3F7Fu, 0x3F03FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
+    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0000FFFFu};
+
+static stream_config decode_shadow(const uint32_t shadow[]) {
+  stream_config cfg;
+  cfg.port = shadow[0] & 3;
+  cfg.res_class = (shadow[0] >> 2) & 3;
+  cfg.gop_log2 = (shadow[0] >> 4) & 7;
+  cfg.qp_min = (shadow[0] >> 8) & 63;
+  cfg.qp_max = (shadow[0] >> 16) & 63;
+  cfg.buf_step = (shadow[0] >> 24) & 15;
+  cfg.blocks = shadow[1] & 0x3FFFF;
+  cfg.hgops = (shadow[1] >> 24) & 63;
+  cfg.bits_per_frame = shadow[2];
+  cfg.buf_size = shadow[3];
+  cfg.buf_init = shadow[4];
+  cfg.buf_high = shadow[5];
+  cfg.buf_low = shadow[6];
+  cfg.weights_a = shadow[7];
+  cfg.weights_b = shadow[8];
+  reading_check_config(&cfg);
+  return cfg;
+}
+
+// FRAME RECORDS
+static uint32_t initial_frame_qp(const stream_config* cfg, uint32_t level) {
+  const global_regs* regs = &model.regs;
+  uint32_t res_class = reading_resolution_class(cfg->res_class);
+  int met = 0;
+  for (int i = 0; i < NUM_THRESHOLDS; i++)
+    if ((uint64_t)cfg->bits_per_frame >= (uint64_t)regs->initqp_thresh[res_class][i] * cfg->blocks)
+      met++;
+  int64_t qp0 = regs->initqp_qp[met];
+  int64_t frame_qp = level == 0 ? qp0 : qp0 + level + 1;
+  return (uint32_t)clamp64(frame_qp, cfg->qp_min, cfg->qp_max);
+}
+
+static void prepare_record(stream_state* s, uint64_t frame) {
+  frame_record* rec = &s->records[frame % RECORD_SLOTS];
+  uint32_t level = level_of_frame(&s->cfg, frame);
+  const level_state* lv = &s->levels[level];
+  memset(rec, 0, sizeof(*rec));
+  rec->valid = 1;
+  rec->frame = frame;
+  rec->level = level;
+  rec->target = reading_signed_word(s->cfg.bits_per_frame);
+  rec->blocks = s->cfg.blocks;
+  rec->frame_qp = initial_frame_qp(&s->cfg, level);
+  rec->qp_min = s->cfg.qp_min;
+  rec->qp_max = s->cfg.qp_max;
+  rec->sigma = lv->sigma;
+  rec->xi2 = lv->xi2;
+  rec->log2_xi1 = lv->log2_xi1;
+  rec->cprev_valid = lv->cprev_valid;
+  rec->cprev = lv->cprev;
+  rec->cprev_real = lv->cprev_real;
+  rec->buf_high = reading_signed_word(s->cfg.buf_high);
+  rec->buf_low = reading_signed_word(s->cfg.buf_low);
+  rec->buf_step = s->cfg.buf_step;
+}
+
+static void write_history(stream_state* s, ledger_frame* lf, int64_t bits, int timed_out) {
+  if (lf->count == 0) return;
+  level_state* lv = &s->levels[lf->level];
+  history_entry* h = &lv->history[lv->history_next];
+  h->frame = lf->frame;
+  h->timed_out = timed_out;
+  h->bits_avg = (uint32_t)((16 * (uint64_t)bits) / lf->count);
+  h->qp_avg = (uint32_t)((16 * lf->sum_qp) / lf->count);
+  h->mad_avg = (uint32_t)(lf->sum_mad / lf->count);
+  h->vod_avg = (uint32_t)(lf->sum_vod / lf->count);
+  lv->history_next = (lv->history_next + 1) % HISTORY_DEPTH;
+  if (lv->history_count < HISTORY_DEPTH) lv->history_count++;
+}
+
+static const frame_record* find_record(const stream_state* s, uint64_t frame) {
+  const frame_record* rec = &s->records[frame % RECORD_SLOTS];
+  return (rec->valid && rec->frame == frame) ? rec : NULL;
+}
+
+static ledger_frame* open_frame(stream_state* s, uint64_t frame) {
+  const frame_record* rec = find_record(s, frame);
+  for (int i = 0; i < FRAME_SLOTS; i++) {
+    if (!s->frames[i].used) {
+      ledger_frame* lf = &s->frames[i];
+      memset(lf, 0, sizeof(*lf));
+      lf->used = 1;
+      lf->frame = frame;
+      lf->level = rec ? rec->level : level_of_frame(&s->cfg, frame);
+      return lf;
+    }
+  }
+  fault("stream %d has more open frames than the guard allows", (int)(s - model.streams));
+  return NULL;
+}
+
+// STREAM STATES
+static void start_stream(stream_state* s, long long cycle) {
+  int index = (int)(s - model.streams);
+  const global_regs* regs = &model.regs;
+
+  s->config_unknown = 0;
+  for (int i = 0; i < SHADOW_WORDS; i++)
+    if ((s->shadow_known[i] & shadow_fields[i]) != shadow_fields[i]) s->config_unknown = 1;
+  if (s->config_unknown)
+    fprintf(stderr, "mrcm: stream %d started with unwritten shadow bits, taken as zero\n", index);
+  s->cfg = decode_shadow(s->shadow);
+
+  s->state = STATE_STARTING;
+  s->state_since = cycle;
+  s->next_change = cycle + regs->guard_cycles;
+  s->frame = 0;
+  s->fe_taken = 0;
+  s->last_fe = NO_CYCLE;
+
+  s->fullness = s->cfg.buf_init;
+  s->inflight = 0;
+  s->ledger_bits_per_frame = s->cfg.bits_per_frame;
+  s->ledger_buf_size = s->cfg.buf_size;
+  s->ledger_update_pending = 0;
+  memset(s->frames, 0, sizeof(s->frames));
+
+  for (int l = 0; l < NUM_LEVELS; l++) {
+    level_state* lv = &s->levels[l];
+    memset(lv, 0, sizeof(*lv));
+    lv->sigma = regs->def_sigma[l] & 0xFFFF;
+    lv->xi2 = sign_extend(regs->def_xi2[l], 24);
+    lv->log2_xi1 = sign_extend(regs->def_log2_xi1[l], 20);
+  }
+
+  memset(s->records, 0, sizeof(s->records));
+  prepare_record(s, 0);
+  prepare_record(s, 1);
+
+  s->commit_pending = 0;
+  s->commit_carried = 0;
+
+  trace(s, cycle, "STARTING port %u N %u G %u bpf %u init %u", s->cfg.port, s->cfg.blocks,
+        1u << s->cfg.gop_log2, s->cfg.bits_per_frame, s->cfg.buf_init);
+  refresh(s, cycle);
+}
+
+static void enter_flush(stream_state* s, long long cycle) {
+  s->state = STATE_FLUSHING;
+  s->state_since = cycle;
+  s->next_change = cycle + model.regs.guard_cycles;
+  s->generation++;
+  memset(s->frames, 0, sizeof(s->frames));
+  s->inflight = 0;
+  if (cycle <= s->job_pending_until) s->job_frame_uncertain = 1;
+  trace(s, cycle, "FLUSHING generation %llu", (unsigned long long)s->generation);
+  refresh(s, cycle);
+}
+
+static void stream_transition(stream_state* s) {
+  long long cycle = s->next_change;
+  s->next_change = NO_CYCLE;
+  if (s->state == STATE_STARTING) {
+    s->state = STATE_ACTIVE;
+    s->state_since = cycle;
+    s->frame = 0;
+    open_frame(s, 0);
+    trace(s, cycle, "ACTIVE");
+    refresh(s, cycle);
+  } else if (s->state == STATE_FLUSHING) {
+    s->state = STATE_DISABLED;
+    s->state_since = cycle;
+    trace(s, cycle, "DISABLED");
+    refresh(s, cycle);
+    if (s->ctrl_enable) start_stream(s, cycle);
+  }
+}
+
+// LEDGER
+static void complete_frame(stream_state* s, ledger_frame* lf, int64_t bits, int timed_out) {
+  write_history(s, lf, bits, timed_out);
+  lf->used = 0;
+}
+
+static void frame_timeout(stream_state* s, ledger_frame* lf) {
+  long long cycle = lf->timeout_cycle;
+  int64_t estimate = lf->committed + lf->outstanding_alloc;
+  s->inflight -= lf->outstanding_alloc;
+  trace(s, cycle, "timeout frame %llu outstanding %u estimate %lld",
+        (unsigned long long)lf->frame, lf->outstanding, (long long)estimate);
+  complete_frame(s, lf, estimate, 1);
+  set_error(s, ERR_FB_TIMEOUT, cycle);
+}
+
+static void count_feedback(stream_state* s, ledger_frame* lf, const request_entry* entry,
+                           uint32_t bits, long long cycle) {
+  lf->committed += bits;
+  lf->counted_alloc += entry->alloc;
+  lf->outstanding_alloc -= entry->alloc;
+  lf->outstanding--;
+  s->inflight -= entry->alloc;
+  s->fullness += bits;
+  trace(s, cycle, "feedback frame %llu block %d bits %u alloc %lld fullness %lld",
+        (unsigned long long)lf->frame, entry->block, bits, (long long)entry->alloc,
+        (long long)s->fullness);
+  if (s->fullness > (int64_t)s->ledger_buf_size) set_error(s, ERR_BUF_OVERFLOW, cycle);
+  if (lf->closed && lf->outstanding == 0) complete_frame(s, lf, lf->committed, 0);
+  refresh(s, cycle);
+}
+
+// TIMED EVENTS
+// Stream transitions of cycle t come before every transfer of cycle t.
+// Timeouts of cycle t come after its requests and before its feedback.
+static void advance(long long cycle, int include_timeouts_now) {
+  if (cycle < model.now) fault("cycle %lld is earlier than cycle %lld", cycle, model.now);
+  model.now = cycle;
+  for (int i = 0; i < model.num_streams; i++) {
+    stream_state* s = &model.streams[i];
+    for (;;) {
+      ledger_frame* due = NULL;
+      for (int j = 0; j < FRAME_SLOTS; j++) {
+        ledger_frame* lf = &s->frames[j];
+        if (!lf->used || !lf->closed || lf->outstanding == 0) continue;
+        if (lf->timeout_cycle > cycle || (lf->timeout_cycle == cycle && !include_timeouts_now))
+          continue;
+        if (!due || lf->timeout_cycle < due->timeout_cycle) due = lf;
+      }
+      int transition = s->next_change != NO_CYCLE && s->next_change <= cycle;
+      if (transition && (!due || s->next_change <= due->timeout_cycle))
+        stream_transition(s);
+      else if (due)
+        frame_timeout(s, due);
+      else
+        break;
+    }
+  }
+}
+
+// COMMIT
+static void apply_limits(stream_state* s) {
+  s->cfg.weights_a = s->commit_cfg.weights_a;
+  s->cfg.weights_b = s->commit_cfg.weights_b;
+  s->cfg.qp_min = s->commit_cfg.qp_min;
+  s->cfg.qp_max = s->commit_cfg.qp_max;
+  s->cfg.buf_high = s->commit_cfg.buf_high;
+  s->cfg.buf_low = s->commit_cfg.buf_low;
+  s->cfg.buf_step = s->commit_cfg.buf_step;
+  s->commit_limits_done = 1;
+}
+
+static void apply_rate(stream_state* s, uint64_t frame) {
+  s->cfg.bits_per_frame = s->commit_cfg.bits_per_frame;
+  s->cfg.gop_log2 = s->commit_cfg.gop_log2;
+  s->cfg.hgops = s->commit_cfg.hgops;
+  s->cfg.blocks = s->commit_cfg.blocks;
+  s->cfg.res_class = s->commit_cfg.res_class;
+  s->cfg.buf_size = s->commit_cfg.buf_size;
+  s->ledger_update_pending = 1;
+  s->ledger_update_frame = frame;
+  s->ledger_next_bits_per_frame = s->commit_cfg.bits_per_frame;
+  s->ledger_next_buf_size = s->commit_cfg.buf_size;
+  s->commit_rate_done = 1;
+}
+
+static void apply_commit(stream_state* s, uint64_t frame, long long cycle) {
+  if (!s->commit_pending || !s->commit_carried || frame < s->commit_frame + 2) return;
+  uint64_t hgop = 1ull << s->cfg.gop_log2;
+  uint64_t period = hgop * s->cfg.hgops;
+  if (!s->commit_limits_done && frame % hgop == 0) apply_limits(s);
+  if (!s->commit_rate_done && frame % period == 0) apply_rate(s, frame);
+  if (s->commit_limits_done && s->commit_rate_done) {
+    s->commit_pending = 0;
+    s->commit_unknown_until = cycle + model.regs.guard_cycles;
+    trace(s, cycle, "commit applied from frame %llu", (unsigned long long)frame);
+  }
+}
+
+// FRAME END AND JOBS
+static void run_job(stream_state* s, ledger_frame* lf, long long cycle) {
+  level_state* lv = &s->levels[lf->level];
+  if (lf->count > 0) {
+    lv->cprev = lf->sum_c / lf->count;
+    lv->cprev_real = lf->sum_c_real / lf->count;
+    lv->cprev_valid = 1;
+  }
+  apply_commit(s, lf->frame + 2, cycle);
+  prepare_record(s, lf->frame + 2);
+  s->job_frame_word = 0x80000000u | (uint32_t)(lf->frame & 0xFFFF);
+  s->job_pending_until = cycle + model.regs.guard_cycles;
+  s->job_frame_uncertain = 0;
+}
+
+static int frame_end_taken(const stream_state* s, long long cycle) {
+  if (s->state != STATE_ACTIVE) return 0;
+  if (s->fe_taken && s->last_fe > cycle - (long long)model.regs.guard_cycles) return 0;
+  return 1;
+}
+
+static void take_frame_end(stream_state* s, long long cycle) {
+  ledger_frame* closing = find_frame(s, s->frame);
+  if (!closing) {
+    fault("stream %d has no ledger frame %llu", (int)(s - model.streams),
+          (unsigned long long)s->frame);
+    return;
+  }
+
+  s->fullness -= s->ledger_bits_per_frame;
+  if (s->fullness < 0) {
+    s->fullness = 0;
+    set_error(s, ERR_BUF_UNDERFLOW, cycle);
+  }
+
+  if (s->commit_pending && !s->commit_carried && s->commit_write_cycle < cycle) {
+    s->commit_carried = 1;
+    s->commit_frame = s->frame;
+    s->commit_cfg = decode_shadow(s->shadow);
+  }
+
+  closing->closed = 1;
+  closing->timeout_cycle = cycle + model.regs.fb_timeout;
+  run_job(s, closing, cycle);
+  trace(s, cycle, "frame end %llu taken, count %u alloc %lld fullness %lld",
+        (unsigned long long)s->frame, closing->count, (long long)closing->alloc,
+        (long long)s->fullness);
+  if (closing->outstanding == 0) complete_frame(s, closing, closing->committed, 0);
+
+  s->frame++;
+  s->fe_taken = 1;
+  s->last_fe = cycle;
+  open_frame(s, s->frame);
+  if (s->ledger_update_pending && s->ledger_update_frame == s->frame) {
+    s->ledger_bits_per_frame = s->ledger_next_bits_per_frame;
+    s->ledger_buf_size = s->ledger_next_buf_size;
+    s->ledger_update_pending = 0;
+  }
+  refresh(s, cycle);
+}
+
+void mrcm_frame_end(long long cycle, const svBitVecVal* mask) {
+  advance(cycle, 0);
+  for (int i = 0; i < model.num_streams; i++) {
+    if (!((mask[i / 32] >> (i % 32)) & 1)) continue;
+    stream_state* s = &model.streams[i];
+    if (frame_end_taken(s, cycle)) {
+      take_frame_end(s, cycle);
+    } else {
+      trace(s, cycle, "frame end ignored in state %d", s->state);
+      set_error(s, ERR_FE_IGNORED, cycle);
+    }
+  }
+}
+
+// BLOCK QP
+typedef struct {
+  uint32_t mad, vod, p0, block;
+  const frame_record* rec;
+  int64_t a, sum_c, d, fullness, inflight;
+  uint32_t mad_max, vod_max, p0_max, block_cap;
+} block_inputs;
+
+typedef struct {
+  uint32_t mad, vod, p0, v;
+  int clamped;
+  int64_t sm, sv, c, nm;
+  int64_t r, rem;
+  int64_t num, den;
+  int64_t q;
+  int s;
+  int64_t bs, bc, b;
+  int64_t raw, qp;
+} block_result;
+
+typedef struct {
+  int64_t q;
+  int s;
+} ratio_value;
+
+static void step1_clamp(const block_inputs* in, block_result* out) {
+  uint32_t n = in->rec->blocks;
+  out->mad = in->mad > in->mad_max ? in->mad_max : in->mad;
+  out->vod = in->vod > in->vod_max ? in->vod_max : in->vod;
+  out->p0 = in->p0 > in->p0_max ? in->p0_max : in->p0;
+  out->v = in->block >= n ? n - 1 : in->block;
+  out->clamped = in->mad > in->mad_max || in->vod > in->vod_max || in->p0 > in->p0_max ||
+                 in->block >= n;
+}
+
+static void step2_square_roots(block_result* out) {
+  out->sm = (int64_t)isqrt64((uint64_t)out->mad << 8);
+  out->sv = (int64_t)isqrt64((uint64_t)out->vod << 8);
+}
+
+static void step3_complexity(const block_inputs* in, block_result* out) {
+  out->c = ((out->sv + out->sm) * (int64_t)model.inv1p0[out->p0]) >> 15;
+  out->nm = (((int64_t)in->rec->sigma * out->sv) >> 12) + out->sm;
+}
+
+static void step4_remaining_bits(const block_inputs* in, block_result* out) {
+  out->r = in->rec->target - in->a - in->d;
+  out->rem = (int64_t)in->rec->blocks - out->v;
+}
+
+static void step5_share_operands(const block_inputs* in, block_result* out) {
+  int64_t n = in->rec->blocks;
+  int64_t v = out->v;
+  if (v == 0 && in->rec->cprev_valid) {
+    out->num = out->c;
+    out->den = out->c + (int64_t)in->rec->cprev * (n - 1);
+  } else if (v == 0) {
+    out->num = 1;
+    out->den = n;
+  } else {
+    out->num = out->c * v;
+    out->den = out->c * v + in->sum_c * (n - v - 1);
+  }
+  if (out->den == 0) {
+    out->num = 1;
+    out->den = out->rem;
+  }
+}
+
+static int64_t norm16(int64_t x) {
+  int e = msb64((uint64_t)x);
+  return e <= 15 ? x << (15 - e) : x >> (e - 15);
+}
+
+static ratio_value step6_ratio(int64_t num, int64_t den) {
+  ratio_value r;
+  if (num == 0) {
+    r.q = reading_ratio_of_zero();
+    r.s = 0;
+    return r;
+  }
+  int64_t mn = norm16(num);
+  int64_t md = norm16(den);
+  r.q = (mn * 4096) / md;
+  r.s = 12 + msb64((uint64_t)den) - msb64((uint64_t)num);
+  return r;
+}
+
+static void step7_block_target(const block_inputs* in, block_result* out) {
+  ratio_value share = step6_ratio(out->num, out->den);
+  out->q = share.q;
+  out->s = share.s;
+  if (out->r <= 0) {
+    out->bs = out->bc = out->b = 0;
+    return;
+  }
+  out->bs = shift_right_floor(out->r * share.q, share.s);
+  if ((int64_t)in->block_cap < out->rem) {
+    ratio_value cap = step6_ratio(in->block_cap, out->rem);
+    out->bc = shift_right_floor(out->r * cap.q, cap.s);
+  } else {
+    out->bc = out->r;
+  }
+  out->b = min64(min64(out->bs, out->bc), ALLOC_LIMIT);
+}
+
+static void step8_model_inversion(const block_inputs* in, block_result* out) {
+  const frame_record* rec = in->rec;
+  if (out->nm == 0) {
+    out->raw = rec->qp_min;
+  } else if ((out->b << 4) <= rec->xi2) {
+    out->raw = rec->qp_max;
+  } else {
+    int64_t x = (out->b << 4) - rec->xi2;
+    int64_t lq = log2_fixed((uint64_t)out->nm) - 6 * 4096 -
+                 2 * (log2_fixed((uint64_t)x) - 4 * 4096 - rec->log2_xi1);
+    int64_t q12 = 6 * lq + 4 * 4096;
+    out->raw = clamp64(shift_right_floor(q12 + 2048, 12), 0, 63);
+  }
+}
+
+static void step9_clamps(const block_inputs* in, block_result* out) {
+  const frame_record* rec = in->rec;
+  int64_t frame_qp = rec->frame_qp;
+  int64_t qp = clamp64(out->raw, frame_qp - 2, frame_qp + 2);
+  int64_t predicted = in->fullness + in->inflight;
+  if (predicted > rec->buf_high)
+    qp = max64(qp, frame_qp + rec->buf_step);
+  else if (predicted < rec->buf_low)
+    qp = min64(qp, frame_qp - rec->buf_step);
+  out->qp = clamp64(qp, rec->qp_min, rec->qp_max);
+}
+
+static void block_qp(const block_inputs* in, block_result* out) {
+  memset(out, 0, sizeof(*out));
+  step1_clamp(in, out);
+  step2_square_roots(out);
+  step3_complexity(in, out);
+  step4_remaining_bits(in, out);
+  step5_share_operands(in, out);
+  step7_block_target(in, out);
+  step8_model_inversion(in, out);
+  step9_clamps(in, out);
+}
+
+static void step10_update(stream_state* s, ledger_frame* lf, const block_result* out,
+                          double c_real) {
+  lf->alloc += out->b;
+  lf->outstanding_alloc += out->b;
+  lf->outstanding++;
+  s->inflight += out->b;
+  lf->sum_c += (uint64_t)out->c;
+  lf->sum_c_real += c_real;
+  lf->sum_mad += out->mad;
+  lf->sum_vod += out->vod;
+  lf->sum_p0 += out->p0;
+  lf->sum_qp += (uint64_t)out->qp;
+  lf->count++;
+}
+
+// REAL-VALUED TWIN
+static double twin_complexity(const block_result* out) {
+  return (sqrt(out->vod / 16.0) + sqrt(out->mad / 16.0)) / (1.0 + out->p0 / 256.0);
+}
+
+static int twin_block_qp(const block_inputs* in, const ledger_frame* lf, const block_result* fixed) {
+  const frame_record* rec = in->rec;
+  double n = rec->blocks;
+  double v = fixed->v;
+  double sm = sqrt(fixed->mad / 16.0);
+  double sv = sqrt(fixed->vod / 16.0);
+  double c = twin_complexity(fixed);
+  double nm = rec->sigma / 4096.0 * sv + sm;
+  double xi2 = rec->xi2 / 16.0;
+  double xi1 = pow(2.0, rec->log2_xi1 / 4096.0);
+  double r = (double)(rec->target - in->a - in->d);
+  double rem = n - v;
+  double num, den, b, raw;
+
+  if (v == 0 && rec->cprev_valid) {
+    num = c;
+    den = c + rec->cprev_real * (n - 1);
+  } else if (v == 0) {
+    num = 1;
+    den = n;
+  } else {
+    num = c * v;
+    den = c * v + lf->sum_c_real * (n - v - 1);
+  }
+  if (den <= 0) {
+    num = 1;
+    den = rem;
+  }
+
+  if (r <= 0) {
+    b = 0;
+  } else {
+    double share = r * num / den;
+    double cap = (double)in->block_cap < rem ? r * in->block_cap / rem : r;
+    b = fmin(fmin(share, cap), (double)ALLOC_LIMIT);
+  }
+
+  if (nm <= 0) {
+    raw = rec->qp_min;
+  } else if (b <= xi2) {
+    raw = rec->qp_max;
+  } else {
+    double q = nm * xi1 * xi1 / ((b - xi2) * (b - xi2));
+    raw = floor(6.0 * log2(q) + 4.0 + 0.5);
+    raw = fmin(fmax(raw, 0.0), 63.0);
+  }
+
+  int64_t frame_qp = rec->frame_qp;
+  int64_t qp = clamp64((int64_t)raw, frame_qp - 2, frame_qp + 2);
+  int64_t predicted = in->fullness + in->inflight;
+  if (predicted > rec->buf_high)
+    qp = max64(qp, frame_qp + rec->buf_step);
+  else if (predicted < rec->buf_low)
+    qp = min64(qp, frame_qp - rec->buf_step);
+  return (int)clamp64(qp, rec->qp_min, rec->qp_max);
+}
+
+// REQUESTS
+static request_entry* new_request(void) {
+  if (model.request_count == model.request_capacity) {
+    int capacity = model.request_capacity ? 2 * model.request_capacity : 4096;
+    request_entry* grown =
+        (request_entry*)realloc(model.requests, (size_t)capacity * sizeof(request_entry));
+    if (!grown) {
+      fprintf(stderr, "mrcm error: out of memory for requests\n");
+      exit(2);
+    }
+    model.requests = grown;
+    model.request_capacity = capacity;
+  }
+  request_entry* entry = &model.requests[model.request_count++];
+  memset(entry, 0, sizeof(*entry));
+  return entry;
+}
+
+static int gate_request(stream_state* s, int port, int frame) {
+  if (s->state != STATE_ACTIVE) {
+    set_error(s, ERR_NOT_ACTIVE, model.now);
+    return STATUS_INACTIVE;
+  }
+  if ((uint32_t)port != s->cfg.port) {
+    set_error(s, ERR_WRONG_PORT, model.now);
+    return STATUS_PORT;
+  }
+  if ((uint32_t)frame != (uint32_t)(s->frame & 0xFFFF)) {
+    set_error(s, ERR_BAD_FRAME, model.now);
+    return STATUS_FRAME;
+  }
+  if (!find_record(s, s->frame)) {
+    fault("stream %d has no record for frame %llu", (int)(s - model.streams),
+          (unsigned long long)s->frame);
+    set_error(s, ERR_NO_RECORD, model.now);
+    return STATUS_NO_RECORD;
+  }
+  return STATUS_OK;
+}
+
+int mrcm_request(long long cycle, int port, int stream, int frame, int block, int mad, int vod,
+                 int p0, int* qp, int* status) {
+  advance(cycle, 0);
+  request_entry* entry = new_request();
+  int id = model.request_count - 1;
+  entry->cycle = cycle;
+  entry->port = port;
+  entry->stream = stream & 63;
+  entry->frame = frame & 0xFFFF;
+  entry->block = block & 0x3FFFF;
+  entry->mad = (uint32_t)mad & 0xFFFF;
+  entry->vod = (uint32_t)vod & 0xFFFFFF;
+  entry->p0 = (uint32_t)p0 & 0xFF;
+  entry->tag = -1;
+  if (port < 0 || port >= model.num_ports) fault("request on port %d", port);
+
+  if (entry->stream >= model.num_streams) {
+    entry->status = STATUS_STREAM;
+  } else {
+    stream_state* s = &model.streams[entry->stream];
+    entry->status = gate_request(s, port, entry->frame);
+    if (entry->status == STATUS_OK) {
+      ledger_frame* lf = find_frame(s, s->frame);
+      block_inputs in;
+      block_result out;
+      in.mad = entry->mad;
+      in.vod = entry->vod;
+      in.p0 = entry->p0;
+      in.block = (uint32_t)entry->block;
+      in.rec = find_record(s, s->frame);
+      in.a = lf->alloc;
+      in.sum_c = (int64_t)lf->sum_c;
+      in.d = lf->committed - lf->counted_alloc;
+      in.fullness = s->fullness;
+      in.inflight = s->inflight;
+      in.mad_max = model.regs.mad_max;
+      in.vod_max = model.regs.vod_max;
+      in.p0_max = model.regs.p0_max;
+      in.block_cap = model.regs.block_cap;
+      block_qp(&in, &out);
+      entry->twin_qp = twin_block_qp(&in, lf, &out);
+      step10_update(s, lf, &out, twin_complexity(&out));
+
+      entry->served = 1;
+      entry->generation = s->generation;
+      entry->frame_count = s->frame;
+      entry->alloc = out.b;
+      entry->qp = (int)out.qp;
+      entry->status = out.clamped ? STATUS_CLAMPED : STATUS_OK;
+      trace(s, cycle,
+            "req %d v %u C %lld NM %lld R %lld num %lld den %lld B %lld raw %lld qp %lld PF %lld",
+            id, out.v, (long long)out.c, (long long)out.nm, (long long)out.r,
+            (long long)out.num, (long long)out.den, (long long)out.b, (long long)out.raw,
+            (long long)out.qp, (long long)(in.fullness + in.inflight));
+      if (out.clamped) set_error(s, ERR_STAT_CLAMPED, cycle);
+      refresh(s, cycle);
+    } else {
+      trace(s, cycle, "req %d port %d frame %d gated status %d", id, port, entry->frame,
+            entry->status);
+    }
+  }
+  if (!entry->served) {
+    entry->qp = (int)model.regs.fallback_qp;
+    entry->twin_qp = entry->qp;
+  }
+  *qp = entry->qp;
+  *status = entry->status;
+  return id;
+}
+
+void mrcm_response(int port, int id, int tag) {
+  if (id < 0 || id >= model.request_count) {
+    fault("response for unknown request id %d", id);
+    return;
+  }
+  request_entry* entry = &model.requests[id];
+  int index = tag & (TAG_SLOTS - 1);
+  if (port != entry->port) fault("request %d answered on port %d, sent on %d", id, port, entry->port);
+  if (entry->bound) fault("request %d answered twice", id);
+  if (port < 0 || port >= MAX_PORTS) return;
+  if (model.live[port][index] >= 0)
+    fault("tag %03x on port %d given to request %d while request %d holds it", tag & 0xFFF, port,
+          id, model.live[port][index]);
+  entry->bound = 1;
+  entry->tag = tag & 0xFFF;
+  model.live[port][index] = id;
+}
+
+// FEEDBACK
+void mrcm_feedback(long long cycle, int port, int tag, int stream, int frame, int block, int bits) {
+  advance(cycle, 1);
+  if (port < 0 || port >= model.num_ports) {
+    fault("feedback on port %d", port);
+    return;
+  }
+  int index = tag & (TAG_SLOTS - 1);
+  int id = model.live[port][index];
+  request_entry* entry = id >= 0 ? &model.requests[id] : NULL;
+  int matches = entry && entry->tag == (tag & 0xFFF) && entry->stream == (stream & 63) &&
+                entry->frame == (frame & 0xFFFF) && entry->block == (block & 0x3FFFF);
+
+  if (!matches) {
+    if ((stream & 63) < model.num_streams) {
+      stream_state* s = &model.streams[stream & 63];
+      trace(s, cycle, "unknown feedback port %d tag %03x frame %d block %d", port, tag & 0xFFF,
+            frame & 0xFFFF, block & 0x3FFFF);
+      set_error(s, ERR_UNKNOWN_FB, cycle);
+    }
+    return;
+  }
+
+  model.live[port][index] = -1;
+  entry->retired = 1;
+  stream_state* s = &model.streams[entry->stream];
+  ledger_frame* lf = NULL;
+  if (entry->served && entry->generation == s->generation) lf = find_frame(s, entry->frame_count);
+  if (lf)
+    count_feedback(s, lf, entry, (uint32_t)bits & 0xFFFFF, cycle);
+  else
+    trace(s, cycle, "stale feedback req %d", id);
+}
+
+// REGISTERS
+static int global_write(int addr, uint32_t data, int strb, long long cycle) {
+  global_regs* regs = &model.regs;
+  (void)cycle;
+  switch (addr) {
+    case 0x0000: case 0x0008: case 0x0010: case 0x0014: case 0x0104:
+      return 0;
+    case 0x0018: regs->guard_cycles = merge_write(regs->guard_cycles, data, strb, 0x7FFF); return 0;
+    case 0x001C: regs->fb_timeout = merge_write(regs->fb_timeout, data, strb, 0x7FFF); return 0;
+    case 0x0020: regs->mad_max = merge_write(regs->mad_max, data, strb, 0xFFFF); return 0;
+    case 0x0024: regs->vod_max = merge_write(regs->vod_max, data, strb, 0xFFFFFF); return 0;
+    case 0x0028: regs->p0_max = merge_write(regs->p0_max, data, strb, 0xFF); return 0;
+    case 0x002C: regs->block_cap = merge_write(regs->block_cap, data, strb, 0xFF); return 0;
+    case 0x0030: regs->fallback_qp = merge_write(regs->fallback_qp, data, strb, 0x3F); return 0;
+    case 0x0100:
+      regs->ctx_dbg_addr = merge_write(regs->ctx_dbg_addr, data, strb, 0x70001FFF);
+      regs->ctx_dbg_used = 1;
+      return 0;
+    default: break;
+  }
+  if (addr >= 0x0040 && addr < 0x0040 + 4 * NUM_CLASSES * NUM_THRESHOLDS) {
+    int n = (addr - 0x0040) / 4;
+    uint32_t* reg = &regs->initqp_thresh[n / NUM_THRESHOLDS][n % NUM_THRESHOLDS];
+    *reg = merge_write(*reg, data, strb, 0xFFF);
+    return 0;
+  }
+  if (addr >= 0x0080 && addr < 0x0080 + 4 * (NUM_THRESHOLDS + 1)) {
+    uint32_t* reg = &regs->initqp_qp[(addr - 0x0080) / 4];
+    *reg = merge_write(*reg, data, strb, 0x3F);
+    return 0;
+  }
+  if (addr >= 0x00A0 && addr < 0x00A0 + 16 * NUM_LEVELS) {
+    int level = (addr - 0x00A0) / 16;
+    switch ((addr - 0x00A0) % 16) {
+      case 0: regs->def_sigma[level] = merge_write(regs->def_sigma[level], data, strb, 0xFFFF); return 0;
+      case 4: regs->def_xi2[level] = merge_write(regs->def_xi2[level], data, strb, 0xFFFFFF); return 0;
+      case 8: regs->def_log2_xi1[level] = merge_write(regs->def_log2_xi1[level], data, strb, 0xFFFFF); return 0;
+      default: return 1;
+    }
+  }
+  if (addr >= 0x0120 && addr < 0x0140) return 0;
+  return 1;
+}
+
+static int global_read(int addr, long long cycle, uint32_t* data, uint32_t* mask) {
+  const global_regs* regs = &model.regs;
+  *mask = 0xFFFFFFFFu;
+  switch (addr) {
+    case 0x0000: *data = 0x4D524301u; return 0;
+    case 0x0008: *data = 0; *mask = 0; return 0;
+    case 0x0010:
+    case 0x0014: {
+      const watch* w = &model.global_words[addr == 0x0010 ? GLOBAL_IRQ_LO : GLOBAL_IRQ_HI];
+      *data = w->value;
+      *mask = w->known & ~watch_unsettled(w, cycle);
+      return 0;
+    }
+    case 0x0018: *data = regs->guard_cycles; return 0;
+    case 0x001C: *data = regs->fb_timeout; return 0;
+    case 0x0020: *data = regs->mad_max; return 0;
+    case 0x0024: *data = regs->vod_max; return 0;
+    case 0x0028: *data = regs->p0_max; return 0;
+    case 0x002C: *data = regs->block_cap; return 0;
+    case 0x0030: *data = regs->fallback_qp; return 0;
+    case 0x0100: *data = regs->ctx_dbg_addr; return 0;
+    case 0x0104: *data = 0; *mask = regs->ctx_dbg_used ? ~1u : 0xFFFFFFFFu; return 0;
+    default: break;
+  }
+  if (addr >= 0x0040 && addr < 0x0040 + 4 * NUM_CLASSES * NUM_THRESHOLDS) {
+    int n = (addr - 0x0040) / 4;
+    *data = regs->initqp_thresh[n / NUM_THRESHOLDS][n % NUM_THRESHOLDS];
+    return 0;
+  }
+  if (addr >= 0x0080 && addr < 0x0080 + 4 * (NUM_THRESHOLDS + 1)) {
+    *data = regs->initqp_qp[(addr - 0x0080) / 4];
+    return 0;
+  }
+  if (addr >= 0x00A0 && addr < 0x00A0 + 16 * NUM_LEVELS) {
+    int level = (addr - 0x00A0) / 16;
+    switch ((addr - 0x00A0) % 16) {
+      case 0: *data = regs->def_sigma[level]; return 0;
+      case 4: *data = regs->def_xi2[level]; return 0;
+      case 8: *data = regs->def_log2_xi1[level]; return 0;
+      default: break;
+    }
+  }
+  if (addr >= 0x0120 && addr < 0x0140) {
+    *data = 0;
+    *mask = regs->ctx_dbg_used ? 0 : 0xFFFFFFFFu;
+    return 0;
+  }
+  *data = 0;
+  *mask = 0;
+  return 1;
+}
+
+static void ctrl_write(stream_state* s, uint32_t data, int strb, long long cycle) {
+  if (!(strb & 1)) return;
+  int enable = data & 1;
+  int flush = (data >> 1) & 1;
+  int commit = (data >> 2) & 1;
+  long long effect = cycle + 1;
+
+  s->ctrl_enable = (uint32_t)enable;
+  trace(s, cycle, "ctrl enable %d flush %d commit %d", enable, flush, commit);
+  if (commit && !s->commit_pending) {
+    s->commit_pending = 1;
+    s->commit_carried = 0;
+    s->commit_limits_done = 0;
+    s->commit_rate_done = 0;
+    s->commit_write_cycle = cycle;
+  }
+  switch (s->state) {
+    case STATE_DISABLED:
+      if (enable) start_stream(s, effect);
+      break;
+    case STATE_STARTING:
+    case STATE_ACTIVE:
+      if (flush || !enable) enter_flush(s, effect);
+      break;
+    default:
+      break;
+  }
+  refresh(s, effect);
+}
+
+static int stream_write(stream_state* s, int offset, uint32_t data, int strb, long long cycle) {
+  if (offset <= 0x20) {
+    int word = offset / 4;
+    if (s->state == STATE_STARTING || s->commit_pending) return 1;
+    uint32_t bytes = strobe_mask(strb) & shadow_fields[word];
+    if (cycle < s->commit_unknown_until) {
+      s->shadow_known[word] &= ~bytes;
+      trace(s, cycle, "shadow write %02x during commit retirement, not predicted", offset);
+      return MRCM_UNKNOWN;
+    }
+    s->shadow[word] = merge_write(s->shadow[word], data, strb, shadow_fields[word]);
+    s->shadow_known[word] |= bytes;
+    return 0;
+  }
+  switch (offset) {
+    case 0x40: ctrl_write(s, data, strb, cycle); return 0;
+    case 0x44: case 0x48: case 0x4C: case 0x50:
+    case 0x60: case 0x64: case 0x68: case 0x6C:
+      return 0;
+    case 0x54: clear_errors(s, data & strobe_mask(strb) & ERR_MASK, cycle); return 0;
+    case 0x58:
+      s->error_enable = merge_write(s->error_enable, data, strb, ERR_MASK);
+      refresh(s, cycle + 1);
+      return 0;
+    default: return 1;
+  }
+}
+
+static void read_watched(const stream_state* s, int word, long long cycle, uint32_t* data,
+                         uint32_t* mask) {
+  uint32_t value[WORD_COUNT], known[WORD_COUNT];
+  stream_words((stream_state*)s, cycle, value, known);
+  *data = value[word];
+  *mask = known[word] & ~watch_unsettled(&s->words[word], cycle);
+}
+
+static int stream_read(const stream_state* s, int offset, long long cycle, uint32_t* data,
+                       uint32_t* mask) {
+  *mask = 0xFFFFFFFFu;
+  if (offset <= 0x20) {
+    int word = offset / 4;
+    *data = s->shadow[word] & shadow_fields[word];
+    *mask = s->shadow_known[word] | ~shadow_fields[word];
+    return 0;
+  }
+  switch (offset) {
+    case 0x40: read_watched(s, WORD_CTRL, cycle, data, mask); return 0;
+    case 0x44: read_watched(s, WORD_STATUS, cycle, data, mask); return 0;
+    case 0x48: read_watched(s, WORD_JOB_FRAME, cycle, data, mask); return 0;
+    case 0x4C: *data = 0; *mask = 0; return 0;
+    case 0x50: read_watched(s, WORD_FULLNESS, cycle, data, mask); return 0;
+    case 0x54: read_watched(s, WORD_ERROR, cycle, data, mask); return 0;
+    case 0x58: *data = s->error_enable; return 0;
+    case 0x60: read_watched(s, WORD_LEDGER_ALLOC, cycle, data, mask); return 0;
+    case 0x64: read_watched(s, WORD_LEDGER_COMMITTED, cycle, data, mask); return 0;
+    case 0x68: read_watched(s, WORD_LEDGER_OUTSTANDING, cycle, data, mask); return 0;
+    case 0x6C: read_watched(s, WORD_LEDGER_INFLIGHT, cycle, data, mask); return 0;
+    default: *data = 0; *mask = 0; return 1;
+  }
+}
+
+static stream_state* stream_at(int addr, int* offset) {
+  if (addr < 0x2000) return NULL;
+  int index = (addr - 0x2000) / 0x80;
+  if (index >= model.num_streams) return NULL;
+  *offset = (addr - 0x2000) % 0x80;
+  return &model.streams[index];
+}
+
+int mrcm_apb_write(long long cycle, int addr, int data, int strb) {
+  int offset = 0;
+  int word = addr & 0xFFFC;
+  advance(cycle, 1);
+  if (word < 0x2000) return global_write(word, (uint32_t)data, strb & 15, cycle);
+  stream_state* s = stream_at(word, &offset);
+  if (!s) return 1;
+  return stream_write(s, offset, (uint32_t)data, strb & 15, cycle);
+}
+
+int mrcm_apb_read(long long cycle, int addr, int* data, int* mask) {
+  uint32_t value = 0, known = 0;
+  int offset = 0, slverr;
+  int word = addr & 0xFFFC;
+  advance(cycle, 1);
+  if (word < 0x2000) {
+    slverr = global_read(word, cycle, &value, &known);
+  } else {
+    stream_state* s = stream_at(word, &offset);
+    slverr = s ? stream_read(s, offset, cycle, &value, &known) : 1;
+  }
+  *data = (int)(value & known);
+  *mask = (int)known;
+  return slverr;
+}
+
+int mrcm_irq(long long cycle) {
+  advance(cycle, 1);
+  const watch* w = &model.global_words[GLOBAL_IRQ_LINE];
+  if (!(w->known & 1) || (watch_unsettled(w, cycle) & 1)) return MRCM_UNKNOWN;
+  return (int)(w->value & 1);
+}
+
+// INIT
+static void reset_globals(void) {
+  global_regs* regs = &model.regs;
+  static const uint32_t thresholds[NUM_CLASSES][NUM_THRESHOLDS] = {
+      {77, 102, 128, 154, 179}, {77, 179, 256, 358, 435}, {154, 256, 307, 614, 768}};
+  static const uint32_t initial_qp[NUM_THRESHOLDS + 1] = {40, 35, 30, 25, 20, 15};
+  memset(regs, 0, sizeof(*regs));
+  regs->guard_cycles = 30000;
+  regs->fb_timeout = 16000;
+  regs->mad_max = 0xFFFF;
+  regs->vod_max = 0xFFFFFF;
+  regs->p0_max = 0xFF;
+  regs->block_cap = 4;
+  regs->fallback_qp = 32;
+  memcpy(regs->initqp_thresh, thresholds, sizeof(thresholds));
+  memcpy(regs->initqp_qp, initial_qp, sizeof(initial_qp));
+  for (int l = 0; l < NUM_LEVELS; l++) {
+    regs->def_sigma[l] = 0x1000;
+    regs->def_xi2[l] = 0;
+    regs->def_log2_xi1[l] = 0x07000;
+  }
+}
+
+void mrcm_init(int num_ports, int num_streams) {
+  if (num_ports < 1 || num_ports > MAX_PORTS || num_streams < 1 || num_streams > MAX_STREAMS)
+    fault("unsupported size: %d ports, %d streams", num_ports, num_streams);
+  model.num_ports = num_ports < 1 ? 1 : (num_ports > MAX_PORTS ? MAX_PORTS : num_ports);
+  model.num_streams = num_streams < 1 ? 1 : (num_streams > MAX_STREAMS ? MAX_STREAMS : num_streams);
+  model.now = 0;
+  model.request_count = 0;
+  build_tables();
+  reset_globals();
+  memset(model.live, 0xFF, sizeof(model.live));
+  memset(model.streams, 0, sizeof(model.streams));
+  for (int i = 0; i < MAX_STREAMS; i++) {
+    stream_state* s = &model.streams[i];
+    s->next_change = NO_CYCLE;
+    s->last_fe = NO_CYCLE;
+    s->job_pending_until = NO_CYCLE;
+    s->commit_unknown_until = NO_CYCLE;
+    for (int b = 0; b < ERR_COUNT; b++) s->error_set_cycle[b] = NO_CYCLE;
+    watch_reset(&s->words[WORD_STATUS], 0, 0x0000FFFFu, 0xFFFFFFFFu);
+    watch_reset(&s->words[WORD_CTRL], 0, 0xFFFFFFFFu, 4u);
+    watch_reset(&s->words[WORD_JOB_FRAME], 0, 0xFFFFFFFFu, 0xFFFFFFFFu);
+    watch_reset(&s->words[WORD_ERROR], 0, 0xFFFFFFFFu, ERR_MASK);
+    for (int w = WORD_FULLNESS; w < WORD_COUNT; w++)
+      if (w != WORD_ERROR) watch_reset(&s->words[w], 0, 0, 0xFFFFFFFFu);
+  }
+  for (int i = 0; i < GLOBAL_WORD_COUNT; i++)
+    watch_reset(&model.global_words[i], 0, 0xFFFFFFFFu, 0xFFFFFFFFu);
+}
+
+// DEBUG AND ACCURACY
+int mrcm_twin_qp(int id) {
+  if (id < 0 || id >= model.request_count) {
+    fault("twin QP of unknown request id %d", id);
+    return MRCM_UNKNOWN;
+  }
+  return model.requests[id].twin_qp;
+}
+
+int mrcm_protocol_faults(void) { return model.faults; }
+
+void mrcm_dump_stream(int stream) {
+  if (stream < 0 || stream >= model.num_streams) return;
+  stream_state* s = &model.streams[stream];
+  const stream_config* cfg = &s->cfg;
+  printf("mrcm stream %d at cycle %lld: state %d since %lld, next %lld, generation %llu\n", stream,
+         model.now, s->state, s->state_since, s->next_change, (unsigned long long)s->generation);
+  printf("  config: port %u class %u G %u hgops %u N %u qp %u..%u step %u bpf %u size %u\n",
+         cfg->port, cfg->res_class, 1u << cfg->gop_log2, cfg->hgops, cfg->blocks, cfg->qp_min,
+         cfg->qp_max, cfg->buf_step, cfg->bits_per_frame, cfg->buf_size);
+  printf("  frame %llu, last frame end %lld, fullness %lld, inflight %lld\n",
+         (unsigned long long)s->frame, s->last_fe, (long long)s->fullness,
+         (long long)s->inflight);
+  printf("  errbits %03x unsure %03x enable %03x, commit pending %d\n", s->errors,
+         s->errors_unsure, s->error_enable, s->commit_pending);
+  for (int i = 0; i < FRAME_SLOTS; i++) {
+    const ledger_frame* lf = &s->frames[i];
+    if (!lf->used) continue;
+    printf("  ledger frame %llu%s: count %u alloc %lld committed %lld outstanding %u (%lld)\n",
+           (unsigned long long)lf->frame, lf->closed ? " closed" : "", lf->count,
+           (long long)lf->alloc, (long long)lf->committed, lf->outstanding,
+           (long long)lf->outstanding_alloc);
+  }
+  for (int i = 0; i < RECORD_SLOTS; i++) {
+    const frame_record* rec = &s->records[i];
+    if (!rec->valid) continue;
+    printf("  record %llu: level %u T %lld N %u frame_qp %u cprev %s%llu\n",
+           (unsigned long long)rec->frame, rec->level, (long long)rec->target, rec->blocks,
+           rec->frame_qp, rec->cprev_valid ? "" : "(none) ", (unsigned long long)rec->cprev);
+  }
+  for (int l = 0; l < NUM_LEVELS; l++) {
+    const level_state* lv = &s->levels[l];
+    if (lv->history_count == 0) continue;
+    const history_entry* h = &lv->history[(lv->history_next + HISTORY_DEPTH - 1) % HISTORY_DEPTH];
+    printf("  level %d history %d, last frame %llu bits %u qp %u mad %u vod %u%s\n", l,
+           lv->history_count, (unsigned long long)h->frame, h->bits_avg, h->qp_avg, h->mad_avg,
+           h->vod_avg, h->timed_out ? " (timed out)" : "");
+  }
+  for (int i = 0; i < s->trace_count; i++) {
+    int line = (s->trace_next - s->trace_count + i + TRACE_LINES) % TRACE_LINES;
+    printf("  %s\n", s->trace[line]);
+  }
+}
