@@ -1,0 +1,257 @@
+// Job queue order, busy flag and hand-off checks bound into mrc_fit.
+module mrc_fit_checker
+  import mrc_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = DEF_NUM_STREAMS
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic     [            1:0]              ctx_phase,
+    input logic                                    fit_ctx_req_valid,
+    input logic     [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
+    input logic     [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
+    input logic                                    regs_fe_valid,
+    input logic     [NUM_STREAMS-1:0]              regs_fe_mask,
+    input logic                                    regs_fit_start_valid,
+    input logic     [   STREAM_W-1:0]              regs_fit_start_stream,
+    input logic     [NUM_STREAMS-1:0]              fit_regs_job_busy,
+    input logic                                    fit_ledger_query_valid,
+    input logic     [    FRAME_W-1:0]              fit_ledger_query_frame,
+    input logic                                    ledger_slot_closed,
+    input logic     [    FRAME_W-1:0]              ledger_slot_frame,
+    input logic                                    fit_alloc_job_valid,
+    input mrc_job_t                                fit_alloc_job,
+    input logic                                    alloc_fit_job_ready,
+    input logic                                    alloc_fit_job_done_valid,
+    input logic     [   STREAM_W-1:0]              alloc_fit_job_done_stream,
+    input logic                                    pick_take,
+    input logic     [   STREAM_W-1:0]              pick_stream,
+    input logic                                    job_drop,
+    input logic     [   STREAM_W-1:0]              job_stream,
+    input logic     [            7:0]              queue_fill
+);
+
+  localparam int unsigned ORDER_DEPTH = 256;
+  localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
+
+  logic [NUM_STREAMS-1:0] push_mask;
+  logic handoff;
+  logic [STREAM_W-1:0] order_q[ORDER_DEPTH];
+  logic [ORDER_PTR_W-1:0] order_head_q;
+  logic [ORDER_PTR_W-1:0] order_tail_q;
+  logic [NUM_STREAMS-1:0] queued_q;
+  logic [NUM_STREAMS-1:0] in_alloc_q;
+  mrc_job_t expected_q[NUM_STREAMS];
+  logic [STREAM_W-1:0] handoff_expected;
+  logic [STREAM_W-1:0] drop_expected;
+  logic query_sent_q;
+  logic [FRAME_W-1:0] query_frame_q;
+  mrc_job_t held_job_q;
+  logic held_valid_q;
+
+  always_comb begin
+    push_mask = regs_fe_valid ? regs_fe_mask : '0;
+    if (regs_fit_start_valid && 32'(regs_fit_start_stream) < NUM_STREAMS) begin
+      push_mask[regs_fit_start_stream] = 1'b1;
+    end
+  end
+
+  assign handoff = fit_alloc_job_valid && alloc_fit_job_ready;
+
+  // REFERENCE ORDER
+  // Jobs leave either by hand-off or by drop. A hand-off in the same cycle as a
+  // drop carries the older job, so it is taken off the order first.
+  assign handoff_expected = order_q[order_head_q];
+  assign drop_expected = handoff ? order_q[order_head_q+1'b1] : order_q[order_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_q <= '0;
+      order_tail_q <= '0;
+      queued_q     <= '0;
+      in_alloc_q   <= '0;
+    end else begin
+      logic [ORDER_PTR_W-1:0] tail;
+      logic [ORDER_PTR_W-1:0] head;
+      tail = order_tail_q;
+      head = order_head_q;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (push_mask[s]) begin
+          order_q[tail] <= STREAM_W'(s);
+          tail = tail + 1'b1;
+          queued_q[s] <= 1'b1;
+          expected_q[s].kind <= (regs_fit_start_valid && 32'(regs_fit_start_stream) == s) ?
+                                JOB_START : JOB_FRAME;
+          expected_q[s].stream <= STREAM_W'(s);
+          expected_q[s].frame <= (regs_fit_start_valid && 32'(regs_fit_start_stream) == s) ?
+                                 '0 : regs_stream_frame[s];
+          expected_q[s].gen <= regs_stream_gen[s];
+        end
+      end
+      if (handoff) begin
+        head = head + 1'b1;
+        queued_q[fit_alloc_job.stream]   <= 1'b0;
+        in_alloc_q[fit_alloc_job.stream] <= 1'b1;
+      end
+      if (job_drop) begin
+        head = head + 1'b1;
+        queued_q[job_stream] <= 1'b0;
+      end
+      if (alloc_fit_job_done_valid) begin
+        in_alloc_q[alloc_fit_job_done_stream] <= 1'b0;
+      end
+      order_tail_q <= tail;
+      order_head_q <= head;
+    end
+  end
+
+  a_handoff_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handoff |-> fit_alloc_job.stream == handoff_expected)
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d handed off, stream %0d is next in order",
+        fit_alloc_job.stream,
+        handoff_expected
+    );
+
+  a_drop_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) job_drop |-> job_stream == drop_expected)
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d dropped, stream %0d is next in order",
+        job_stream,
+        drop_expected
+    );
+
+  a_handoff_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handoff |-> fit_alloc_job == expected_q[fit_alloc_job.stream])
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d handed off with a wrong frame, gen or kind",
+        fit_alloc_job.stream
+    );
+
+  a_drop_is_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_drop |-> regs_stream_gen[job_stream] != expected_q[job_stream].gen)
+  else $error("mrc_fit_checker: job of stream %0d dropped at its current generation", job_stream);
+
+  // BUSY FLAGS
+  a_busy_matches_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_regs_job_busy == (queued_q | in_alloc_q))
+  else
+    $error(
+        "mrc_fit_checker: busy %h, jobs queued %h, in alloc %h",
+        fit_regs_job_busy,
+        queued_q,
+        in_alloc_q
+    );
+
+  // ONE JOB PER STREAM
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    a_no_second_job :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_mask[s] |-> !fit_regs_job_busy[s] && !queued_q[s] && !in_alloc_q[s])
+    else $error("mrc_fit_checker: job queued for stream %0d while its previous job is pending", s);
+  end
+
+  a_take_not_in_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take |-> !in_alloc_q[pick_stream] &&
+                    !(fit_alloc_job_valid && fit_alloc_job.stream == pick_stream))
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d started while its previous job is in alloc", pick_stream
+    );
+
+  a_done_from_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fit_job_done_valid |-> in_alloc_q[alloc_fit_job_done_stream])
+  else
+    $error(
+        "mrc_fit_checker: job done for stream %0d, which has no job in alloc",
+        alloc_fit_job_done_stream
+    );
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_fill) <= NUM_STREAMS)
+  else $error("mrc_fit_checker: %0d masks queued", queue_fill);
+
+  // HAND-OFF HANDSHAKE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= fit_alloc_job_valid && !alloc_fit_job_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_job_q <= fit_alloc_job;
+  end
+
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_valid_q |-> fit_alloc_job_valid && fit_alloc_job == held_job_q)
+  else $error("mrc_fit_checker: job withdrawn or changed before alloc took it");
+
+  // CTX AND LEDGER
+  a_fit_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
+  else $error("mrc_fit_checker: ctx access in phase %0d", ctx_phase);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_sent_q <= 1'b0;
+    end else begin
+      query_sent_q <= fit_ledger_query_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    query_frame_q <= fit_ledger_query_frame;
+  end
+
+  a_closed_slot_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      query_sent_q && ledger_slot_closed |-> ledger_slot_frame == query_frame_q)
+  else
+    $error(
+        "mrc_fit_checker: ledger closed frame %0d for a query of frame %0d",
+        ledger_slot_frame,
+        query_frame_q
+    );
+
+endmodule
+
+bind mrc_fit mrc_fit_checker #(
+    .NUM_STREAMS(NUM_STREAMS)
+) u_mrc_fit_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ctx_phase                (ctx_phase),
+    .fit_ctx_req_valid        (fit_ctx_req_valid),
+    .regs_stream_gen          (regs_stream_gen),
+    .regs_stream_frame        (regs_stream_frame),
+    .regs_fe_valid            (regs_fe_valid),
+    .regs_fe_mask             (regs_fe_mask),
+    .regs_fit_start_valid     (regs_fit_start_valid),
+    .regs_fit_start_stream    (regs_fit_start_stream),
+    .fit_regs_job_busy        (fit_regs_job_busy),
+    .fit_ledger_query_valid   (fit_ledger_query_valid),
+    .fit_ledger_query_frame   (fit_ledger_query_frame),
+    .ledger_slot_closed       (ledger_fit_slot.closed),
+    .ledger_slot_frame        (ledger_fit_slot.frame),
+    .fit_alloc_job_valid      (fit_alloc_job_valid),
+    .fit_alloc_job            (fit_alloc_job),
+    .alloc_fit_job_ready      (alloc_fit_job_ready),
+    .alloc_fit_job_done_valid (alloc_fit_job_done_valid),
+    .alloc_fit_job_done_stream(alloc_fit_job_done_stream),
+    .pick_take                (pick_take),
+    .pick_stream              (STREAM_W'(pick_stream_q)),
+    .job_drop                 (job_drop),
+    .job_stream               (job_q.stream),
+    .queue_fill               (8'(queue_fill_q))
+);
