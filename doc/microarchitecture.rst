@@ -164,7 +164,7 @@ clients ever share a bank in one cycle.
    * - frame sums
      - 128 x 256
      - {stream, frame[0]}
-     - blk
+     - blk, alloc
      - blk, fit
      - 2 x fakeram7_64x256
    * - level state
@@ -196,6 +196,10 @@ The ledger pools are ``mrc_ram_1r1w`` instances of 384 x 64, three
 fakeregfile_128x64 each, and the shadow configuration is one
 fakeram7_64x256 in ``mrc_regs``.
 
-The frame sum word of a frame is used only if its ``frame`` field matches, so
-nobody has to clear it. The job of frame f reads it before record f + 2
-exists, and frame f + 2 is the next frame to write that word.
+The frame sum word of a frame is used only if its ``frame`` field matches.
+When ``mrc_alloc`` writes a record it also writes that frame's sum word, valid
+with the record's frame index and all sums zero, so a word left from power-up,
+from before a restart or from 65,536 frames earlier is never taken for the new
+frame. The job of frame f reads the word in ``mrc_fit`` before ``mrc_alloc``
+overwrites it for record f + 2, and frame f + 2 is the next frame that
+``mrc_blk`` writes to it.
