@@ -1,0 +1,2 @@
+rtl/mrc_sqrt.sv
+dv/unit/sqrt/mrc_sqrt_tb.sv
