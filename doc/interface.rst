@@ -440,7 +440,8 @@ Steps
 7. Block target. If R <= 0, B = 0. Otherwise
    ``Bs = (R * q) >> s`` for the share, and, if k < Rem,
    ``Bc = (R * qk) >> sk`` with ``(qk, sk) = ratio(k, Rem)``, else
-   ``Bc = R``. ``B = min(Bs, Bc, 2^20 - 1)``.
+   ``Bc = R``. ``B = min(Bs, Bc, 2^20 - 1)``. A zero numerator (C = 0
+   with a nonzero divisor, or k = 0) makes its ratio zero, so Bs or Bc is 0.
 8. Model inversion.
 
    * If NM = 0, ``raw = qp_min``.

@@ -203,3 +203,113 @@ from before a restart or from 65,536 frames earlier is never taken for the new
 frame. The job of frame f reads the word in ``mrc_fit`` before ``mrc_alloc``
 overwrites it for record f + 2, and frame f + 2 is the next frame that
 ``mrc_blk`` writes to it.
+
+Block pipeline stages
+---------------------
+
+``mrc_blk`` is a pipeline of ``BLK_LATENCY`` stages with no stall. Stage n is
+the cycle n cycles after the issue cycle (stage 0). Every stage does at most
+one add or one multiply, and a leading-one scan that feeds a shift has a
+stage of its own. A multiply wider than 18 x 18 is split into partial
+products that are summed in the next stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - Clamp MAD, VOD and P0 to the maxima of this cycle's ``regs_gcfg`` and
+       run the first two radix-4 digits of both square roots. Write the
+       request, the gate, ``FALLBACK_QP``, ``BLOCK_CAP`` and the clamped
+       statistics into the in-flight table. The record read may go out here.
+   * - 1
+     - In-flight allocations I = ``ledger_blk_alloc_total`` -
+       ``fb_alloc_total``. Root digits 3 and 4.
+   * - 2
+     - Predicted fullness PF = F + I, 34 bits signed. Root digits 5 and 6,
+       the last of the MAD root (sm).
+   * - 3
+     - Root digits 7 and 8 of VOD.
+   * - 4
+     - sv + sm. ``INV1P0`` lookup of the clamped P0.
+   * - 5
+     - Record check and kill decision, clamp of v, Rem = N - v,
+       N - v - 1, R = T - A - D. Multiplies (sv + sm) x INV, sigma x sv and
+       cprev x N. PF against the watermarks. New MAD, VOD, P0 and count sums.
+   * - 6
+     - C. Multiplies C x v and the two halves of SumC x (N - v - 1).
+       cprev x (N - 1) + C. NM. SumC + C. Frame and buffer bounds. Share
+       case and zero-divisor test. Leading ones of k and Rem.
+   * - 7
+     - Share numerator and denominator (55 bits). Normalized k and Rem into
+       the divider. QP limits folded into the bounds. Leading one of NM.
+   * - 8
+     - Leading ones of the numerator and denominator. ``LOG2(NM)``. Clamped
+       values of ``qp_min`` and ``qp_max``.
+   * - 9
+     - Normalized share operands into the divider, s. Key 6 x ``LOG2(NM)`` +
+       12 x ``log2_xi1`` + 67,584.
+   * - 10
+     - Key bounds for the lowest and highest reachable QP.
+   * - 11 to 13
+     - Cap ratio qk leaves the divider in stage 11. R x qk as partial
+       products, their sum, then the shift by sk and the cap.
+   * - 13 to 15
+     - Share ratio q leaves the divider in stage 13. R x q as partial
+       products, their sum, then the shift by s. In stage 15, B is the
+       smaller of the share and cap targets and X = (B << 4) - xi2.
+   * - 14
+     - (B << 4) - xi2 for the cap target.
+   * - 16
+     - Leading one of X. A + B.
+   * - 17
+     - ``LOG2(X)``.
+   * - 18
+     - QP and the new QP sum. The sum word is registered for writing.
+   * - 19 to 21
+     - The sum word goes out in the first ``PHASE_BLK_WRITE`` cycle from
+       stage 19 on. Response, writeback and done are registered in stage 21.
+   * - 22
+     - ``blk_arb_rsp_valid``, ``blk_ledger_wb_valid`` and
+       ``blk_arb_done_valid``.
+
+Timing contracts
+~~~~~~~~~~~~~~~~
+
+* The record read (``blk_ctx_rd_valid``) is driven in the one
+  ``PHASE_BLK_READ`` cycle among stages 0 to 3. It may be the issue cycle
+  itself, in which case the request is combinational from
+  ``arb_blk_issue_valid``. The words are captured when they arrive and used in
+  stage 5, so the block relies on nothing being held by ``mrc_ctx``.
+* ``ledger_blk_alloc_total`` is sampled in stage 1.
+* ``regs_gcfg`` is sampled in stage 0 for every field the block uses.
+* ``blk_regs_err`` pulses in stage 6. ``STAT_CLAMPED`` is charged only to a
+  served request, ``NO_RECORD`` to a request that passed the gate but found no
+  record.
+* A gated or unrecorded request writes nothing to the context. A served one
+  writes its sum word in stage 19, 20, 21 or 22.
+* Response, writeback and done are valid together in stage 22.
+
+Design notes
+~~~~~~~~~~~~
+
+The final QP would need a subtract, a rounding shift and three clamps after
+the last table lookup, and the sum write must be ready by stage 19. We fold
+the clamps instead. The raw clamp to 0..63, the frame clamp, the buffer clamp
+and the limits compose into a single ``min(max(x, L), H)`` with L <= H, and
+L and H are known from the record by stage 8. Because t >> 12 < L exactly
+when t < 4096 x L, the last stage compares 12 x ``LOG2(X)`` with two
+precomputed keys in parallel with the subtract that forms t. The QP for
+NM = 0 and for B at or below xi2 is the folded clamp of ``qp_min`` or
+``qp_max``, also precomputed.
+
+The cap ratio k / Rem enters the shared divider in stage 7 and the share ratio
+in stage 9. Issues are at least ``ISSUE_INTERVAL`` cycles apart, so the two
+uses never meet. The same argument sizes the in-flight tables. The request
+table has eight entries and the tables written from stage 5 on have four,
+indexed by the low bits of the request's slot number.
+
+The mantissa divider forces bit 15 of both operands high, which lets
+synthesis drop the comparisons that normalization rules out. A zero
+numerator still passes through the divider, and its result is ignored.
