@@ -1,0 +1,200 @@
+Minnow-RC top-level verification
+================================
+
+We verify ``mrc_top`` at its ports against the bit-exact C reference model,
+which is called from the testbench through DPI-C. The testbench, the model and
+the tests are written from the Minnow-RC interface specification alone.
+
+Testbench
+---------
+
+The testbench is module-based SystemVerilog with tasks (``dv/tb``). One
+process runs every clock edge. It first observes the handshakes of the cycle
+that has just ended and reports them to the model in the specification's
+in-cycle order (frame end, requests from port 0 up, feedback from port 0 up,
+APB), then checks the responses, and only then drives the next cycle. A test
+is a task that queues work for this process and waits on its counters, so the
+test thread never races the clock edge.
+
+* Clock and reset. ``rst_n`` changes on the falling edge. Cycle 0 starts at the
+  second rising edge after ``rst_n`` rises, where ``mrcm_init`` is called. The
+  testbench counts ``TIMESTAMP`` itself from there.
+* APB. ``apb_write`` and ``apb_read`` follow APB4 with any number of wait
+  states. ``apb_pprot`` carries arbitrary values. Every completed access is
+  reported to the model in its completion cycle, and PSLVERR and the read bits
+  the model predicts are compared.
+* Pipelines. Each port sends on a fixed slot grid (48 cycles by default, phase
+  12 cycles per port) with optional bursts, so acceptance never depends on
+  response timing. Streams are bound to ports and send frames of N blocks in
+  coding order. A frame end goes out only once every response of the frame
+  has arrived. The frame-end control either ends every stream with traffic in
+  one transfer, no earlier than ``GUARD_CYCLES`` after the last one, or ends
+  each stream as soon as it may. Directed requests and frame ends can be
+  placed in an exact cycle.
+* Statistics. MAD, VOD and P0 come from a hash of the seed, stream, frame and
+  block, with letterbox bars (rows of zero MAD and VOD and P0 of 255) and a
+  fade to black as options. Because no draw depends on the order of others, a
+  fault on one stream cannot change another stream's stimulus.
+* Entropy-coder plant. Each response gets one feedback with its tag, sent a
+  fixed number of cycles after the request's acceptance (the lag in request
+  slots times the slot spacing). The bits follow
+  S = xi1 * sqrt((sigma * sqrt(VOD) + sqrt(MAD)) / Q) + xi2 with
+  Q = 2^((QP - 4) / 6), drifting sigma, xi1 and xi2, and 15% noise per block.
+  A test can drop a feedback, hold it until a chosen cycle, or inject feedback
+  with a bogus tag or an unknown block in a free cycle.
+* Scoreboard. Each port keeps a queue of expected responses. Every response
+  is checked for QP, status, stream, frame and block, exactly once and in port
+  order, and its tag is then bound in the model. A tag given again while its
+  entry still waits for feedback is an error. The latency from acceptance to
+  the first cycle the response is valid is measured on every response and
+  bounded at 40 cycles in tests that run at the specified load.
+* Quiet-point checks. Once nothing has been in flight for 16 cycles, STATUS,
+  ERROR, FULLNESS and the four LEDGER registers of each stream, both
+  IRQ_SUMMARY words and ``mrc_host_irq`` are compared with the model.
+* Watchdog. A test that runs past its clock-edge limit (``+watchdog=N``,
+  2,000,000 by default) ends with TEST FAILED. Every test ends with a summary
+  and exactly one of TEST PASSED or TEST FAILED.
+
+The checker ``mrc_top_checker`` is bound to ``mrc_top`` and holds concurrent
+assertions on the ports:
+
+* every ready and valid output, ``apb_pready`` and ``mrc_host_irq`` are low
+  while the block is in reset, including the two edges of the synchronizer;
+* ``mrc_ec_fb_ready`` and ``mrc_pipe_fe_ready`` are high outside reset;
+* on every handshake, valid stays high and the payload stable until ready;
+* a response is valid only while the port has an accepted request without a
+  response;
+* APB4 phases: enable only with select, setup followed by access, the access
+  held through wait states, and known read data and PSLVERR at completion.
+
+Tests
+-----
+
+Tests are selected with ``+test=NAME`` and listed with their seeds in
+``dv/tests/list``. Tests known to fail are listed in
+``dv/tests/known_issues`` with their reasons.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - set-up
+     - what it checks
+   * - ``smoke``
+     - one stream, N = 16, four frames, guard 2,000
+     - the first TIMESTAMP read against the testbench count, ID and reset
+       values, an unlisted address, a request one cycle before and one exactly
+       at the cycle the stream turns ACTIVE, latency bound
+   * - ``random_init``
+     - four streams, three frames, started from a random state of
+       ``mrc_top``
+     - nothing the block returns depends on its state before reset
+   * - ``backpressure``
+     - eight streams, ``pipe_mrc_rsp_ready`` random at 30% to 75%
+     - responses correct and in order under backpressure
+   * - ``burst_same_stream``
+     - one stream, requests back to back, then bursts of four
+     - correct QPs when one stream's requests come closer than 24 cycles,
+       latency reported but not bounded
+   * - ``letterbox``
+     - eight streams with one or two rows of black bars
+     - zero complexity blocks, the zero share denominator and QP at
+       ``qp_min``
+   * - ``fade_to_black``
+     - eight streams fading to black over two to four frames, six frames
+     - whole frames of zero complexity
+   * - ``full_load``
+     - 64 streams on four ports at one request per 48 cycles, N = 40, three
+       frames, guard 30,000
+     - every frame end carries all 64 streams, latency at most 40, no request
+       stall, each job of the last frame end finished within 30,000 cycles and
+       in ascending stream order (JOB_FRAME, JOB_TIME)
+   * - ``lag_256``
+     - as ``full_load`` with feedback exactly 256 blocks behind, two frames
+     - no request stall, latency at most 40
+   * - ``big_frame``
+     - two streams with N = 138,240, the first and last 64 blocks of three
+       frames
+     - both ends of the block index, the last blocks' feedback matched
+       (LEDGER registers), block indices at and beyond N clamped
+   * - ``reset_mid_traffic``
+     - eight streams, reset in mid-frame with an APB read in flight
+     - an APB access and a request both accepted in cycle 0 after the reset,
+       then full service after a new start
+   * - ``errors_isolation``
+     - ``full_load`` twice from reset, the second time with a dropped
+       feedback, a wrong-port request, a MAD above ``MAD_MAX``, feedback for
+       an unknown block and a bogus tag, all on stream 5
+     - every other stream's QP sequence identical in both runs, both runs
+       matching the model, errors charged to stream 5 only
+   * - ``gating``
+     - streams 0 to 2, guard 1,000
+     - status codes INACTIVE (DISABLED, STARTING, FLUSHING), PORT, FRAME and
+       CLAMPED with their order of precedence, frame ends ignored on a
+       DISABLED stream and too early, refused shadow writes, W1C of ERROR,
+       flush to DISABLED and restart, feedback of an old generation, writes
+       to read-only and unlisted addresses
+   * - ``timeout``
+     - two streams, guard 3,000, FB_TIMEOUT 1,000, five frames
+     - a feedback that never comes, one accepted in the timeout cycle (does
+       not count) and one a cycle earlier (counts), the FB_TIMEOUT error bit,
+       later QPs, and the history entry through the debug window
+
+Cover points
+------------
+
+The summary of each test counts the response status codes, the frame ends,
+dropped feedback, request stall cycles and the latency per port. Beyond the
+tests above we want to see:
+
+* each status code, including NO_RECORD when ``GUARD_CYCLES`` is set below the
+  job time;
+* a frame end and a request of one stream in one cycle, and a frame end and a
+  feedback of one stream in one cycle;
+* a request in the same cycle as a flush or enable write;
+* a full request FIFO on every port;
+* BUF_OVERFLOW and BUF_UNDERFLOW on a stream.
+
+These are not yet collected in covergroups, and the meetings of transfers in
+one cycle are only reached by chance in the random traffic.
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice open, the testbench takes the reading
+below.
+
+* A TIMESTAMP read returns a value between the cycle of its setup phase and
+  the cycle it completes in, because the specification does not say in which
+  cycle of an access with wait states the register is sampled.
+* The latency of a response is counted from its request's acceptance cycle to
+  the first cycle in which the response is valid at the head of its port.
+* Every response, gated or not, gets its feedback, since every response takes
+  a ledger entry.
+* A frame may be sent with some of its block indices left out, and one block
+  index may be requested twice in a frame.
+* APB accesses have no bound on wait states beyond the watchdog. An access
+  stalled for 64 cycles is reported.
+* Streams are started with ``GUARD_CYCLES`` at 30,000 whenever many start
+  together, because the cycle a stream turns ACTIVE is not predictable when
+  its start work outlasts the guard.
+* ``MAD_MAX`` and the other limits read when a request is served are written
+  only while no request is outstanding.
+
+Running
+-------
+
+The testbench file list is ``dv/tb.f``, the top module is ``tb`` and the
+model is compiled in through DPI-C. ``make test`` runs every line of
+``dv/tests/list``. The ``random_init`` line carries ``+random_start``, for which
+the run script must give ``mrc_top`` a random start state in the simulator.
+
+Not yet checked
+---------------
+
+* The accuracy targets (error ratio and QP against a real-valued model) need
+  the fit and the budget allocation, which are not built.
+* Commit and the deferred reconfiguration of a stream are not built, so the
+  flush, rate change and HGOP change of stream 5 in the isolation use case are
+  not yet part of ``errors_isolation``.
+* History contents are compared only where the model predicts them.

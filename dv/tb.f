@@ -1,0 +1,13 @@
+-f rtl/mrc.f
+-f dv/macros.f
+dv/checkers/mrc_fifo_checker.sv
+dv/checkers/mrc_ram_checker.sv
+dv/checkers/mrc_arb_checker.sv
+dv/checkers/mrc_blk_checker.sv
+dv/checkers/mrc_ctx_checker.sv
+dv/checkers/mrc_fit_checker.sv
+dv/checkers/mrc_regs_checker.sv
++incdir+dv/tb
++incdir+dv/tests/cases
+dv/tb/mrc_top_checker.sv
+dv/tb/tb.sv

@@ -1,0 +1,215 @@
+module tb;
+  import mrc_pkg::*;
+
+  localparam int NUM_PORTS = DEF_NUM_PORTS;
+  localparam int NUM_STREAMS = DEF_NUM_STREAMS;
+  localparam int TAG_COUNT = 1 << TAG_W;
+  localparam int REPORT_LIMIT = 40;  // mismatch lines printed before the rest are only counted
+
+  `include "mrc_model_dpi.svh"
+  `include "tb_items.svh"
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [15:0] apb_paddr = '0;
+  logic [31:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = '0;
+  logic [2:0] apb_pprot = '0;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+
+  logic [NUM_PORTS-1:0] pipe_mrc_req_valid = '0;
+  logic [NUM_PORTS-1:0] mrc_pipe_req_ready;
+  mrc_req_t [NUM_PORTS-1:0] pipe_mrc_req = '0;
+  logic [NUM_PORTS-1:0] mrc_pipe_rsp_valid;
+  logic [NUM_PORTS-1:0] pipe_mrc_rsp_ready = '0;
+  mrc_rsp_t [NUM_PORTS-1:0] mrc_pipe_rsp;
+
+  logic [NUM_PORTS-1:0] ec_mrc_fb_valid = '0;
+  logic [NUM_PORTS-1:0] mrc_ec_fb_ready;
+  mrc_fb_t [NUM_PORTS-1:0] ec_mrc_fb = '0;
+
+  logic pipe_mrc_fe_valid = 1'b0;
+  logic mrc_pipe_fe_ready;
+  logic [NUM_STREAMS-1:0] pipe_mrc_fe_mask = '0;
+
+  logic mrc_host_irq;
+
+  mrc_top #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pprot         (apb_pprot),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .pipe_mrc_req_valid(pipe_mrc_req_valid),
+      .mrc_pipe_req_ready(mrc_pipe_req_ready),
+      .pipe_mrc_req      (pipe_mrc_req),
+      .mrc_pipe_rsp_valid(mrc_pipe_rsp_valid),
+      .pipe_mrc_rsp_ready(pipe_mrc_rsp_ready),
+      .mrc_pipe_rsp      (mrc_pipe_rsp),
+      .ec_mrc_fb_valid   (ec_mrc_fb_valid),
+      .mrc_ec_fb_ready   (mrc_ec_fb_ready),
+      .ec_mrc_fb         (ec_mrc_fb),
+      .pipe_mrc_fe_valid (pipe_mrc_fe_valid),
+      .mrc_pipe_fe_ready (mrc_pipe_fe_ready),
+      .pipe_mrc_fe_mask  (pipe_mrc_fe_mask),
+      .mrc_host_irq      (mrc_host_irq)
+  );
+
+  // RUN STATE
+  string test_name;
+  int unsigned tb_seed;
+  longint cycle = 0;  // TIMESTAMP of the cycle now running
+  bit in_reset = 1'b1;
+  int release_edges;
+  longint total_edges;
+  longint watchdog_edges = 2_000_000;
+  int resets_released;
+  int mismatches;
+  int model_disagreements;
+  int guard_cycles = 30000;
+  int fb_timeout_cycles = 16000;
+  real plant_noise = 0.15;
+
+  // PORT STATE
+  int port_spacing[NUM_PORTS];
+  int port_phase[NUM_PORTS];
+  int port_burst[NUM_PORTS];
+  int port_burst_left[NUM_PORTS];
+  longint port_next_slot[NUM_PORTS];
+  int port_next_stream[NUM_PORTS];
+  longint port_fb_offset[NUM_PORTS];
+  int port_ready_percent[NUM_PORTS];
+  block_item port_request[NUM_PORTS];
+  block_item directed_queue[NUM_PORTS][$];
+  block_item expect_queue[NUM_PORTS][$];
+  block_item feedback_queue[NUM_PORTS][$];
+  block_item held_queue[NUM_PORTS][$];
+  feedback_item extra_queue[NUM_PORTS][$];
+  feedback_item port_feedback[NUM_PORTS];
+  bit tag_live[NUM_PORTS][TAG_COUNT];
+  longint head_valid_cycle[NUM_PORTS];
+
+  // STREAM STATE
+  bit stream_traffic[NUM_STREAMS];
+  int stream_port[NUM_STREAMS];
+  int stream_blocks[NUM_STREAMS];
+  int stream_width[NUM_STREAMS];
+  int stream_bar_rows[NUM_STREAMS];
+  int stream_pattern[NUM_STREAMS];
+  int stream_fade_frames[NUM_STREAMS];
+  int stream_skip_from[NUM_STREAMS];
+  int stream_skip_to[NUM_STREAMS];
+  int stream_frame[NUM_STREAMS];
+  int stream_next_block[NUM_STREAMS];
+  int stream_frames_left[NUM_STREAMS];
+  int stream_outstanding[NUM_STREAMS];
+  bit stream_fe_wait[NUM_STREAMS];
+  bit stream_had_fe[NUM_STREAMS];
+  longint stream_last_fe[NUM_STREAMS];
+  longint stream_active_cycle[NUM_STREAMS];
+  longint qp_log[NUM_STREAMS][$];
+
+  typedef struct {
+    int stream;
+    int frame;
+    int block;
+    int action;
+  } feedback_rule_t;
+  feedback_rule_t feedback_rules[$];
+
+  // FRAME-END CONTROL
+  localparam int FE_OFF = 0;
+  localparam int FE_SYNC = 1;  // every stream with traffic ends together
+  localparam int FE_FREE = 2;  // each stream ends as soon as it may
+  int fe_mode = FE_OFF;
+  longint fe_next_allowed = 0;
+  bit fe_directed_pending;
+  longint fe_directed_at;
+  logic [NUM_STREAMS-1:0] fe_directed_mask;
+  longint fe_last_cycle = -1;
+  logic [NUM_STREAMS-1:0] fe_last_mask;
+
+  // APB STATE
+  apb_command apb_queue[$];
+  apb_command apb_current;
+  apb_command apb_last;
+  bit apb_access_phase;
+  int apb_issued;
+  int apb_completed;
+  int apb_wait_cycles;
+
+  // CHECK REQUESTS AND COUNTERS
+  bit irq_check_pending;
+  int irq_checks;
+  bit latency_check = 1'b0;
+  int latency_limit = 40;
+  int latency_min[NUM_PORTS];
+  int latency_max[NUM_PORTS];
+  longint latency_sum[NUM_PORTS];
+  int latency_count[NUM_PORTS];
+  int latency_over;
+  longint stall_cycles[NUM_PORTS];
+  int next_request_id;
+  longint requests_accepted;
+  longint responses_checked;
+  longint feedback_sent;
+  longint feedback_dropped;
+  longint frame_ends_sent;
+  longint register_reads_compared;
+  int status_seen[8];
+
+  `include "tb_stimulus.svh"
+  `include "tb_engine.svh"
+  `include "tb_tasks.svh"
+  `include "tests_basic.svh"
+  `include "tests_load.svh"
+  `include "tests_errors.svh"
+
+  // TEST SELECTION
+  initial begin : main
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    tb_seed = $urandom;
+    $display("test %s, stimulus seed %0d", test_name, tb_seed);
+    defaults();
+    case (test_name)
+      "smoke": test_smoke();
+      "random_init": test_random_init();
+      "backpressure": test_backpressure();
+      "burst_same_stream": test_burst_same_stream();
+      "letterbox": test_letterbox();
+      "fade_to_black": test_fade_to_black();
+      "full_load": test_full_load();
+      "lag_256": test_lag_256();
+      "big_frame": test_big_frame();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "errors_isolation": test_errors_isolation();
+      "gating": test_gating();
+      "timeout": test_timeout();
+      default: begin
+        note_mismatch($sformatf("unknown test name %s", test_name));
+      end
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,55 @@
+// BLOCK ITEMS
+localparam int FB_SEND = 0;  // feedback at its due cycle
+localparam int FB_DROP = 1;  // feedback never sent
+localparam int FB_HOLD = 2;  // feedback held until the test releases it
+
+class block_item;
+  int id;
+  int port;
+  int stream;
+  int frame;
+  int block;
+  int mad;
+  int vod;
+  int p0;
+  longint at_cycle = -1;  // directed requests: earliest cycle
+  int want_status = -1;  // directed requests: the status the test expects
+  int exp_qp;
+  int exp_status;
+  longint accept_cycle;
+  longint valid_cycle = -1;
+  bit responded;
+  int tag;
+  int rsp_qp;
+  longint fb_due;
+  int fb_action = FB_SEND;
+  longint fb_release = -1;
+endclass
+
+class feedback_item;
+  block_item source;  // null for injected feedback
+  int tag;
+  int stream;
+  int frame;
+  int block;
+  int bits;
+  longint due;
+endclass
+
+class apb_command;
+  int id;
+  bit write;
+  int addr;
+  int data;
+  int strb;
+  int rdata;
+  bit slverr;
+  bit aborted;
+  longint setup_cycle;
+  longint accept_cycle;
+endclass
+
+// STATISTICS PATTERNS
+localparam int PATTERN_NATURAL = 0;
+localparam int PATTERN_LETTERBOX = 1;
+localparam int PATTERN_FADE = 2;
