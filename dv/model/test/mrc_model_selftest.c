@@ -312,12 +312,90 @@ static void test_same_cycle(void) {
   end_case();
 }
 
+// LEDGER INVARIANT UNDER RANDOM TRAFFIC
+// The in-flight total must equal the allocations of the live, counting entries.
+static int64_t live_allocations(int stream) {
+  stream_state* s = &model.streams[stream];
+  int64_t sum = 0;
+  for (int port = 0; port < MAX_PORTS; port++) {
+    for (int index = 0; index < TAG_SLOTS; index++) {
+      int id = model.live[port][index];
+      if (id < 0) continue;
+      const request_entry* e = &model.requests[id];
+      if (e->stream == stream && e->served && e->generation == s->generation &&
+          find_frame(s, e->frame_count))
+        sum += e->alloc;
+    }
+  }
+  return sum;
+}
+
+static void test_ledger_invariant(void) {
+  int pending[MAX_PORTS][TAG_SLOTS];
+  int pending_count[MAX_PORTS] = {0, 0, 0, 0};
+  int next_tag[MAX_PORTS] = {0, 0, 0, 0};
+  int frame[MAX_STREAMS], next_block[MAX_STREAMS];
+  long long cycle = 1, last_fe = 0;
+  uint32_t seed = 12345;
+  begin_case("ledger invariant");
+  mrcm_init(4, 64);
+  write_ok(cycle++, 0x0018, 2000);
+  write_ok(cycle++, 0x001C, 1000);
+  for (int s = 0; s < MAX_STREAMS; s++) {
+    uint32_t words[SHADOW_WORDS] = {(uint32_t)(s & 3) | ((uint32_t)(s % 5) << 4) | 0x022D0500u,
+                                    0x01000000u | (uint32_t)(50 + s), 8000u + 100u * s, 200000,
+                                    50000, 150000, 10000, 0, 0};
+    for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle++, stream_addr(s, 4 * i), words[i]);
+    write_ok(cycle++, stream_addr(s, 0x40), 1);
+    frame[s] = next_block[s] = 0;
+  }
+  for (cycle = 5000; cycle < 120000; cycle++) {
+    int port = (int)(cycle % 4);
+    seed = seed * 1103515245u + 12345u;
+    if (cycle - last_fe >= 2100) {
+      frame_end(cycle, ~0ull);
+      for (int s = 0; s < MAX_STREAMS; s++) {
+        frame[s]++;
+        next_block[s] = 0;
+      }
+      last_fe = cycle;
+    }
+    if (cycle % 3 == 0 && pending_count[port] < 300) {
+      int stream = port + 4 * (int)((seed >> 8) % 16);
+      int qp, status, tag;
+      int id = mrcm_request(cycle, port, stream, frame[stream] & 0xFFFF, next_block[stream]++,
+                            (int)((seed >> 4) & 0xFFFF), (int)(seed & 0xFFFFFF),
+                            (int)((seed >> 20) & 0xFF), &qp, &status);
+      do tag = next_tag[port]++ & (TAG_SLOTS - 1); while (model.live[port][tag] >= 0);
+      mrcm_response(port, id, tag);
+      pending[port][pending_count[port]++] = id;
+    }
+    if (cycle % 5 == 0 && pending_count[port] > 0) {
+      int k = (int)((seed >> 3) % (uint32_t)pending_count[port]);
+      const request_entry* e = &model.requests[pending[port][k]];
+      pending[port][k] = pending[port][--pending_count[port]];
+      mrcm_feedback(cycle, port, e->tag, e->stream, e->frame, e->block,
+                    (int)(e->alloc + (seed >> 24) % 64));
+    }
+    if (cycle % 1000 == 0) {
+      for (int s = 0; s < MAX_STREAMS; s++) {
+        char what[64];
+        snprintf(what, sizeof(what), "in-flight total of stream %d at %lld", s, cycle);
+        expect(what, model.streams[s].inflight, live_allocations(s));
+      }
+    }
+  }
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  end_case();
+}
+
 int main(void) {
   test_tables();
   test_ratio();
   test_register_map();
   test_stream_flow();
   test_same_cycle();
+  test_ledger_invariant();
   printf("%d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed ? 1 : 0;
 }
