@@ -77,9 +77,6 @@ enum { GLOBAL_IRQ_LO, GLOBAL_IRQ_HI, GLOBAL_IRQ_LINE, GLOBAL_WORD_COUNT };
 // cycles, so bits that changed within the window are not predicted.
 #define READING_SETTLE_CYCLES 8
 
-// ratio(0, den) has no mantissa; the share is taken as zero.
-static int reading_ratio_of_zero(void) { return 0; }
-
 // Resolution class 3 has no thresholds; class 2 (larger) is used.
 static uint32_t reading_resolution_class(uint32_t res_class) {
   return res_class > 2 ? 2 : res_class;
@@ -900,7 +897,7 @@ static int64_t norm16(int64_t x) {
 static ratio_value step6_ratio(int64_t num, int64_t den) {
   ratio_value r;
   if (num == 0) {
-    r.q = reading_ratio_of_zero();
+    r.q = 0;
     r.s = 0;
     return r;
   }
