@@ -106,6 +106,8 @@ static void test_ratio(void) {
   r = step6_ratio(10860, 253680);
   expect("q of 10860/253680", r.q, 2805);
   expect("s of 10860/253680", r.s, 16);
+  r = step6_ratio(0, 100);
+  expect("q of 0/100", r.q, 0);
   r = step6_ratio(7, 7);
   expect("q of 7/7", r.q, 4096);
   expect("s of 7/7", r.s, 12);
