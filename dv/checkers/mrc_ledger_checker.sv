@@ -1,0 +1,331 @@
+// Entry ownership and stream balance checks bound into mrc_ledger.
+module mrc_ledger_checker
+  import mrc_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = DEF_NUM_PORTS,
+    parameter int unsigned NUM_STREAMS = DEF_NUM_STREAMS,
+    parameter int unsigned DEPTH = LEDGER_DEPTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Feedback handshake
+    input logic [NUM_PORTS-1:0] mrc_ec_fb_ready,
+
+    // Entry life
+    input logic       [NUM_PORTS-1:0] arb_ledger_take,
+    input logic       [NUM_PORTS-1:0] ledger_arb_free_valid,
+    input mrc_tag_t   [NUM_PORTS-1:0] ledger_arb_free_tag,
+    input logic       [NUM_PORTS-1:0] match_hit_s2,
+    input mrc_fb_t    [NUM_PORTS-1:0] match_fb_s2,
+    input logic                       blk_ledger_wb_valid,
+    input mrc_wb_t                    blk_ledger_wb,
+    input logic                       arb_blk_issue_valid,
+    input mrc_issue_t                 arb_blk_issue,
+    input logic                       served_wb_slot,
+
+    // Counted feedback
+    input logic [NUM_STREAMS-1:0][NUM_PORTS-1:0] hit_s3,
+    input logic [  NUM_PORTS-1:0]                slot_s3,
+
+    // Stream state
+    input logic        [NUM_STREAMS-1:0]                           stream_setup,
+    input logic        [NUM_STREAMS-1:0]                           stream_wb,
+    input logic        [NUM_STREAMS-1:0]                           fe_apply,
+    input logic        [NUM_STREAMS-1:0]                           stream_current,
+    input mrc_sample_t [NUM_STREAMS-1:0]                           stream_sample,
+    input logic        [NUM_STREAMS-1:0][FBITS_W-1:0]              stream_alloc_total,
+    input logic        [NUM_STREAMS-1:0][        1:0]              slot_timed_out,
+    input logic        [NUM_STREAMS-1:0][        1:0][FBITS_W-1:0] slot_committed,
+    input logic        [NUM_STREAMS-1:0][        1:0][FBITS_W-1:0] slot_alloc,
+    input logic        [NUM_STREAMS-1:0][        1:0][BLOCK_W-1:0] slot_outstanding,
+    input logic        [NUM_STREAMS-1:0][        1:0][FBITS_W-1:0] slot_out_alloc
+);
+
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  // SHADOW ENTRY STATE
+  logic [NUM_PORTS-1:0][DEPTH-1:0] shadow_live_q;
+  logic [NUM_PORTS-1:0][DEPTH-1:0] shadow_filled_q;
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] shadow_free;
+  logic [NUM_PORTS-1:0] free_tag_in_range;
+  logic [NUM_PORTS-1:0] free_tag_live;
+  logic [NUM_PORTS-1:0] retire_in_range;
+  logic [NUM_PORTS-1:0] retire_live;
+  logic [NUM_PORTS-1:0] retire_filled;
+  logic [NUM_PORTS-1:0] wb_here;
+  logic wb_in_range;
+  logic wb_live;
+  logic wb_filled;
+
+  assign wb_in_range = 32'(blk_ledger_wb.tag.index) < DEPTH;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_fields;
+  assign unused_fields = ^{blk_ledger_wb.gen, blk_ledger_wb.frame, blk_ledger_wb.block,
+                           blk_ledger_wb.alloc, blk_ledger_wb.tag.reuse, arb_blk_issue};
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    wb_live   = 1'b0;
+    wb_filled = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      wb_here[port] = blk_ledger_wb_valid && blk_ledger_wb.port == PORT_W'(port);
+      if (wb_here[port] && wb_in_range) begin
+        wb_live   = shadow_live_q[port][blk_ledger_wb.tag.index];
+        wb_filled = shadow_filled_q[port][blk_ledger_wb.tag.index];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+
+    always_comb begin
+      shadow_free[port] = '0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        shadow_free[port] += COUNT_W'(!shadow_live_q[port][entry]);
+      end
+    end
+
+    assign free_tag_in_range[port] = 32'(ledger_arb_free_tag[port].index) < DEPTH;
+    assign free_tag_live[port] = free_tag_in_range[port] &&
+        shadow_live_q[port][ledger_arb_free_tag[port].index];
+    assign retire_in_range[port] = 32'(match_fb_s2[port].tag.index) < DEPTH;
+    assign retire_live[port] = retire_in_range[port] &&
+        shadow_live_q[port][match_fb_s2[port].tag.index];
+    assign retire_filled[port] = retire_in_range[port] &&
+        shadow_filled_q[port][match_fb_s2[port].tag.index];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_live_q[port]   <= '0;
+        shadow_filled_q[port] <= '0;
+      end else begin
+        if (match_hit_s2[port] && retire_in_range[port]) begin
+          shadow_live_q[port][match_fb_s2[port].tag.index] <= 1'b0;
+        end
+        if (wb_here[port] && wb_in_range) begin
+          shadow_filled_q[port][blk_ledger_wb.tag.index] <= 1'b1;
+        end
+        if (arb_ledger_take[port] && free_tag_in_range[port]) begin
+          shadow_live_q[port][ledger_arb_free_tag[port].index]   <= 1'b1;
+          shadow_filled_q[port][ledger_arb_free_tag[port].index] <= 1'b0;
+        end
+      end
+    end
+
+    // TAKE
+    a_take_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_ledger_take[port] |-> ledger_arb_free_valid[port])
+    else $error("mrc_ledger_checker: port %0d took an entry that was not offered", port);
+
+    a_take_free_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_ledger_take[port] |-> free_tag_in_range[port] && !free_tag_live[port])
+    else
+      $error(
+          "mrc_ledger_checker: port %0d took live entry %0d", port, ledger_arb_free_tag[port].index
+      );
+
+    // OFFER
+    a_offer_free_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ledger_arb_free_valid[port] |-> free_tag_in_range[port] && !free_tag_live[port])
+    else
+      $error(
+          "mrc_ledger_checker: port %0d offers live entry %0d",
+          port,
+          ledger_arb_free_tag[port].index
+      );
+
+    // A free entry must be offered once two cycles have passed without a take.
+    a_offer_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_free[port] != '0 && !arb_ledger_take[port] ##1 !arb_ledger_take[port]
+        |=> ledger_arb_free_valid[port])
+    else $error("mrc_ledger_checker: port %0d has free entries but offers none", port);
+
+    a_offer_empty_pool :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_free[port] == '0 |-> !ledger_arb_free_valid[port])
+    else $error("mrc_ledger_checker: port %0d offers an entry from a full pool", port);
+
+    // RETIRE
+    a_retire_live_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        match_hit_s2[port] |-> retire_live[port] && retire_filled[port])
+    else
+      $error(
+          "mrc_ledger_checker: port %0d retired entry %0d that was not live and written",
+          port,
+          match_fb_s2[port].tag.index
+      );
+
+  end
+
+  // WRITEBACK
+  a_writeback_live_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_ledger_wb_valid |-> wb_in_range && wb_live && !wb_filled)
+  else
+    $error(
+        "mrc_ledger_checker: writeback to entry %0d of port %0d, live %0b written %0b",
+        blk_ledger_wb.tag.index,
+        blk_ledger_wb.port,
+        wb_live,
+        wb_filled
+    );
+
+  // The total at issue covers a writeback of the issued stream only up to the
+  // cycle before the issue.
+  a_issue_after_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_blk_issue_valid && blk_ledger_wb_valid && !blk_ledger_wb.kill
+      |-> blk_ledger_wb.stream != arb_blk_issue.req.stream)
+  else
+    $error(
+        "mrc_ledger_checker: stream %0d issued in the cycle of its own writeback",
+        arb_blk_issue.req.stream
+    );
+
+  // FEEDBACK READY
+  a_ready_outside_reset :
+  assert property (@(posedge clk) rst_n |-> &mrc_ec_fb_ready)
+  else $error("mrc_ledger_checker: feedback ready low outside reset");
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> mrc_ec_fb_ready == '0)
+  else $error("mrc_ledger_checker: feedback ready high in reset");
+
+  // STREAM BALANCE
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
+
+    logic current;
+    logic closing;
+    logic [FBITS_W-1:0] inflight;
+    logic [FBITS_W-1:0] outstanding_alloc;
+    logic [FBITS_W-1:0] current_fed_alloc;
+    logic closing_touched;
+    logic closing_pending;
+    logic wb_timed_out;
+    logic balance_kept;
+    logic balance_armed_q;  // no allocation lost since the stream's setup
+
+    assign current = stream_current[stream];
+    assign closing = !current;
+    assign inflight = stream_alloc_total[stream] - stream_sample[stream].fb_alloc_total;
+    assign outstanding_alloc = (slot_timed_out[stream][0] ? '0 : slot_out_alloc[stream][0]) +
+        (slot_timed_out[stream][1] ? '0 : slot_out_alloc[stream][1]);
+    assign current_fed_alloc = slot_alloc[stream][current] - slot_out_alloc[stream][current];
+
+    // A slot reopened while it still owes allocation, or written in the
+    // cycle it reopens or after its timeout, drops allocation from the
+    // balance. This needs a frame end closer than FB_TIMEOUT or a frame end
+    // sent before its responses, which the interface rules out.
+    always_comb begin
+      closing_touched = stream_wb[stream] && served_wb_slot == closing;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (hit_s3[stream][port] && slot_s3[port] == closing) begin
+          closing_touched = 1'b1;
+        end
+      end
+    end
+
+    assign closing_pending = slot_out_alloc[stream][closing] != '0 &&
+        !slot_timed_out[stream][closing];
+    assign wb_timed_out = stream_wb[stream] && slot_timed_out[stream][served_wb_slot];
+    assign balance_kept = !(fe_apply[stream] && (closing_pending || closing_touched)) &&
+        !wb_timed_out;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        balance_armed_q <= 1'b1;
+      end else if (stream_setup[stream]) begin
+        balance_armed_q <= 1'b1;
+      end else if (!balance_kept) begin
+        balance_armed_q <= 1'b0;
+      end
+    end
+
+    a_one_port_per_stream :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_s3[stream]))
+    else
+      $error(
+          "mrc_ledger_checker: stream %0d counts feedback of ports %b together",
+          stream,
+          hit_s3[stream]
+      );
+
+    a_inflight_balance :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        balance_armed_q |-> inflight == outstanding_alloc)
+    else
+      $error(
+          "mrc_ledger_checker: stream %0d in-flight %0d, outstanding allocation %0d",
+          stream,
+          inflight,
+          outstanding_alloc
+      );
+
+    a_correction_balance :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_committed[stream][current] - stream_sample[stream].correction == current_fed_alloc)
+    else
+      $error(
+          "mrc_ledger_checker: stream %0d committed %0d minus D %0d is not fed-back allocation %0d",
+          stream,
+          slot_committed[stream][current],
+          stream_sample[stream].correction,
+          current_fed_alloc
+      );
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+      a_idle_slot_owes_nothing :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_outstanding[stream][slot] == '0 |-> slot_out_alloc[stream][slot] == '0)
+      else
+        $error(
+            "mrc_ledger_checker: stream %0d slot %0d has no blocks but owes %0d",
+            stream,
+            slot,
+            slot_out_alloc[stream][slot]
+        );
+    end
+
+  end
+
+endmodule
+
+bind mrc_ledger mrc_ledger_checker #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_STREAMS(NUM_STREAMS),
+    .DEPTH      (LEDGER_DEPTH)
+) u_mrc_ledger_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mrc_ec_fb_ready      (mrc_ec_fb_ready),
+    .arb_ledger_take      (arb_ledger_take),
+    .ledger_arb_free_valid(ledger_arb_free_valid),
+    .ledger_arb_free_tag  (ledger_arb_free_tag),
+    .match_hit_s2         (match_hit_s2),
+    .match_fb_s2          (match_fb_s2),
+    .blk_ledger_wb_valid  (blk_ledger_wb_valid),
+    .blk_ledger_wb        (blk_ledger_wb),
+    .arb_blk_issue_valid  (arb_blk_issue_valid),
+    .arb_blk_issue        (arb_blk_issue),
+    .served_wb_slot       (served_wb_q.slot),
+    .hit_s3               (hit_s3),
+    .slot_s3              (slot_s3),
+    .stream_setup         (stream_setup),
+    .stream_wb            (stream_wb),
+    .fe_apply             (fe_apply),
+    .stream_current       (stream_current),
+    .stream_sample        (stream_sample),
+    .stream_alloc_total   (stream_alloc_total),
+    .slot_timed_out       (slot_timed_out),
+    .slot_committed       (slot_committed),
+    .slot_alloc           (slot_alloc),
+    .slot_outstanding     (slot_outstanding),
+    .slot_out_alloc       (slot_out_alloc)
+);

@@ -1,0 +1,307 @@
+// Ledger entry pool and feedback match of one port.
+module mrc_ledger_pool
+  import mrc_pkg::*;
+#(
+    parameter int unsigned DEPTH = LEDGER_DEPTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Free entry offer
+    output logic     free_valid,
+    output mrc_tag_t free_tag,
+    input  logic     take,
+
+    // Entry write from the block pipeline
+    input logic    wb_valid,
+    input mrc_wb_t wb,
+
+    // Feedback and its match
+    input  logic                   fb_valid,
+    input  mrc_fb_t                fb,
+    output logic    [STREAM_W-1:0] fb_stream_s1,
+    output logic                   match_valid_s2,
+    output logic                   match_hit_s2,
+    output mrc_fb_t                match_fb_s2,
+    output logic    [   GEN_W-1:0] match_gen_s2,
+    output logic    [ ALLOC_W-1:0] match_alloc_s2,
+    output logic                   match_kill_s2
+);
+
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned GROUP_W = 32;
+  localparam int unsigned OFFSET_W = $clog2(GROUP_W);
+  localparam int unsigned GROUPS = (DEPTH + GROUP_W - 1) / GROUP_W;
+  localparam int unsigned GROUP_INDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned LOOKUP_ROWS = 1 << ADDR_W;
+
+  if (DEPTH > (1 << TAG_INDEX_W)) begin : g_depth_check
+    $error("mrc_ledger_pool: DEPTH exceeds the tag index range");
+  end
+
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [GEN_W-1:0] gen;
+    logic [FRAME_W-1:0] frame;
+    logic [BLOCK_W-1:0] block;
+    logic [ALLOC_W-1:0] alloc;
+    logic kill;
+  } entry_t;
+
+  // ENTRY STATE
+  logic [DEPTH-1:0] entry_live_q;  // taken and not yet retired
+  logic [DEPTH-1:0] entry_filled_q;  // payload written since the take
+  logic [DEPTH-1:0][TAG_REUSE_W-1:0] entry_reuse_q;
+  logic [DEPTH-1:0] entry_take;
+  logic [DEPTH-1:0] entry_fill;
+  logic [DEPTH-1:0] entry_retire;
+
+  // FREE SELECTION
+  logic [GROUPS-1:0][GROUP_W-1:0] group_free;
+  logic [GROUPS-1:0] group_any;
+  logic [GROUPS-1:0][OFFSET_W-1:0] group_offset;
+  logic [GROUPS-1:0] group_any_q;
+  logic [GROUPS-1:0][OFFSET_W-1:0] group_offset_q;
+  logic [GROUPS-1:0] group_first;
+  logic [GROUP_INDEX_W-1:0] pick_group;
+  logic [OFFSET_W-1:0] pick_offset;
+  logic [TAG_INDEX_W-1:0] pick_index;
+  logic pick_valid;
+  logic take_q;
+
+  // FEEDBACK PIPELINE
+  logic fb_valid_q1;
+  mrc_fb_t fb_q1;
+  logic fb_in_range_s1;
+  logic [ADDR_W-1:0] read_addr_s1;
+  logic read_s1;
+  logic wb_in_range;
+  logic [ADDR_W-1:0] write_addr;
+  entry_t write_entry;
+  logic forward_s1;
+  logic fb_valid_q2;
+  mrc_fb_t fb_q2;
+  logic fb_in_range_q2;
+  logic forward_q2;
+  entry_t forward_entry_q2;
+  entry_t read_entry;
+  entry_t entry_s2;
+  logic [TAG_INDEX_W-1:0] index_s2;
+  logic [LOOKUP_ROWS-1:0] lookup_live;
+  logic [LOOKUP_ROWS-1:0] lookup_filled;
+  logic [LOOKUP_ROWS-1:0][TAG_REUSE_W-1:0] lookup_reuse;
+  logic state_hit_s2;
+  logic fields_hit_s2;
+
+  // TAKE, FILL AND RETIRE DECODE
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+
+    assign entry_take[entry]   = take && free_tag.index == TAG_INDEX_W'(entry);
+    assign entry_fill[entry]   = wb_valid && wb.tag.index == TAG_INDEX_W'(entry);
+    assign entry_retire[entry] = match_hit_s2 && index_s2 == TAG_INDEX_W'(entry);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_live_q[entry] <= 1'b0;
+      end else if (entry_take[entry] || entry_retire[entry]) begin
+        entry_live_q[entry] <= entry_take[entry];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_filled_q[entry] <= 1'b0;
+      end else if (entry_take[entry] || entry_fill[entry]) begin
+        entry_filled_q[entry] <= !entry_take[entry];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_reuse_q[entry] <= '0;
+      end else if (entry_take[entry]) begin
+        entry_reuse_q[entry] <= free_tag.reuse;
+      end
+    end
+
+  end
+
+  // LOWEST FREE ENTRY PER GROUP
+  always_comb begin
+    group_free = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      group_free[entry/GROUP_W][entry%GROUP_W] = !entry_live_q[entry];
+    end
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+
+    logic [GROUP_W-1:0] lowest;
+
+    assign lowest = group_free[group] & (~group_free[group] + GROUP_W'(1));
+    assign group_any[group] = |group_free[group];
+
+    always_comb begin
+      group_offset[group] = '0;
+      for (int bit_index = 0; bit_index < GROUP_W; bit_index++) begin
+        if (lowest[bit_index]) begin
+          group_offset[group] |= OFFSET_W'(bit_index);
+        end
+      end
+    end
+
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_any_q <= '0;
+    end else begin
+      group_any_q <= group_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    group_offset_q <= group_offset;
+  end
+
+  // LOWEST NON-EMPTY GROUP
+  assign group_first = group_any_q & (~group_any_q + GROUPS'(1));
+  assign pick_valid  = |group_any_q;
+
+  always_comb begin
+    pick_group  = '0;
+    pick_offset = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_first[group]) begin
+        pick_group |= GROUP_INDEX_W'(group);
+        pick_offset |= group_offset_q[group];
+      end
+    end
+  end
+
+  assign pick_index = TAG_INDEX_W'({pick_group, pick_offset});
+
+  // OFFER REGISTER
+  // The offer is two cycles behind the live bits, so it is withheld for two
+  // cycles after a take to avoid offering the entry just taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q     <= 1'b0;
+      free_valid <= 1'b0;
+    end else begin
+      take_q     <= take;
+      free_valid <= pick_valid && !take && !take_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_tag <= '0;
+    end else if (pick_valid) begin
+      free_tag.index <= pick_index;
+      free_tag.reuse <= lookup_reuse[pick_index[ADDR_W-1:0]] + TAG_REUSE_W'(1);
+    end
+  end
+
+  // FEEDBACK INPUT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_valid_q1 <= 1'b0;
+    end else begin
+      fb_valid_q1 <= fb_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fb_valid) begin
+      fb_q1 <= fb;
+    end
+  end
+
+  assign fb_stream_s1 = fb_q1.stream;
+
+  // POOL READ AND WRITE
+  assign fb_in_range_s1 = 32'(fb_q1.tag.index) < DEPTH;
+  assign read_s1 = fb_valid_q1 && fb_in_range_s1;
+  assign read_addr_s1 = ADDR_W'(fb_q1.tag.index);
+
+  assign wb_in_range = 32'(wb.tag.index) < DEPTH;
+  assign write_addr = ADDR_W'(wb.tag.index);
+  assign write_entry = '{
+          stream: wb.stream,
+          gen: wb.gen,
+          frame: wb.frame,
+          block: wb.block,
+          alloc: wb.alloc,
+          kill: wb.kill
+      };
+
+  // The macro returns an undefined word when one row is read and written at
+  // the same edge, so such a read takes the written word from a bypass.
+  assign forward_s1 = read_s1 && wb_valid && wb.tag.index == fb_q1.tag.index;
+
+  mrc_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(entry_t))
+  ) u_pool_ram (
+      .clk  (clk),
+      .re   (read_s1),
+      .raddr(read_addr_s1),
+      .rdata(read_entry),
+      .we   (wb_valid && wb_in_range),
+      .waddr(write_addr),
+      .wdata(write_entry)
+  );
+
+  // MATCH STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_valid_q2 <= 1'b0;
+    end else begin
+      fb_valid_q2 <= fb_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fb_valid_q1) begin
+      fb_q2          <= fb_q1;
+      fb_in_range_q2 <= fb_in_range_s1;
+      forward_q2     <= forward_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_s1) begin
+      forward_entry_q2 <= write_entry;
+    end
+  end
+
+  assign entry_s2 = forward_q2 ? forward_entry_q2 : read_entry;
+  assign index_s2 = fb_q2.tag.index;
+
+  // Entry flags are read in this stage, after any retire of the cycle
+  // before, so a duplicate feedback right behind its twin no longer matches.
+  // Rows past the last entry read as dead, so the lookup is defined for any
+  // tag.
+  assign lookup_live = LOOKUP_ROWS'(entry_live_q);
+  assign lookup_filled = LOOKUP_ROWS'(entry_filled_q);
+  assign lookup_reuse = (LOOKUP_ROWS * TAG_REUSE_W)'(entry_reuse_q);
+  assign state_hit_s2 = fb_in_range_q2 && lookup_live[index_s2[ADDR_W-1:0]] &&
+      lookup_filled[index_s2[ADDR_W-1:0]] &&
+      lookup_reuse[index_s2[ADDR_W-1:0]] == fb_q2.tag.reuse;
+  assign fields_hit_s2 = entry_s2.stream == fb_q2.stream && entry_s2.frame == fb_q2.frame &&
+      entry_s2.block == fb_q2.block;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^wb.port;  // decoded by the parent
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign match_valid_s2 = fb_valid_q2;
+  assign match_hit_s2   = fb_valid_q2 && state_hit_s2 && fields_hit_s2;
+  assign match_fb_s2    = fb_q2;
+  assign match_gen_s2   = entry_s2.gen;
+  assign match_alloc_s2 = entry_s2.alloc;
+  assign match_kill_s2  = entry_s2.kill;
+
+endmodule

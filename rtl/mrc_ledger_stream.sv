@@ -1,0 +1,299 @@
+// Frame slots, buffer level and allocation totals of one stream.
+module mrc_ledger_stream
+  import mrc_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = DEF_NUM_PORTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Stream setup
+    input logic            setup_valid,
+    input mrc_ledger_cfg_t setup_cfg,
+
+    // Frame end
+    input logic                fe_valid,
+    input logic [ FRAME_W-1:0] fe_next_frame,
+    input logic [CYCLES_W-1:0] fe_deadline,
+    input logic                fe_expire_now,   // timeout of 0 cycles
+    input logic                fe_expire_next,  // timeout of 1 cycle
+    input logic [CYCLES_W-1:0] timestamp_low,
+
+    // Counted feedback, at most one port
+    input logic [NUM_PORTS-1:0]              fb_hit,
+    input logic [NUM_PORTS-1:0]              fb_slot,
+    input logic [NUM_PORTS-1:0][ BITS_W-1:0] fb_bits,
+    input logic [NUM_PORTS-1:0][ALLOC_W-1:0] fb_alloc,
+
+    // Served writeback
+    input logic               wb_valid,
+    input logic               wb_slot,
+    input logic [ALLOC_W-1:0] wb_alloc,
+    input logic [ PORT_W-1:0] wb_port,
+
+    // Stream state
+    output mrc_sample_t               sample,
+    output logic        [FBITS_W-1:0] alloc_total,
+    output logic                      current_slot,
+    output logic        [ PORT_W-1:0] owner_port,
+
+    // Slot state
+    output logic [1:0]              slot_valid,
+    output logic [1:0][FRAME_W-1:0] slot_frame,
+    output logic [1:0]              slot_expired,
+    output logic [1:0]              slot_done,
+    output logic [1:0]              slot_timed_out,
+    output logic [1:0][FBITS_W-1:0] slot_committed,
+    output logic [1:0][FBITS_W-1:0] slot_alloc,
+    output logic [1:0][BLOCK_W-1:0] slot_outstanding,
+    output logic [1:0][FBITS_W-1:0] slot_out_alloc,
+
+    // Error events of this cycle
+    output logic overflow,
+    output logic underflow,
+    output logic timeout
+);
+
+  localparam int unsigned BUFFER_W = FBITS_W + 2;  // buffer arithmetic without wrap
+
+  typedef struct packed {
+    logic valid;
+    logic [FRAME_W-1:0] frame;
+    logic closed;  // frame end taken
+    logic expired;  // feedback no longer counts
+    logic timed_out;  // expired with blocks outstanding
+    logic [FBITS_W-1:0] committed;
+    logic [FBITS_W-1:0] correction;  // committed minus fed-back allocation
+    logic [FBITS_W-1:0] alloc;
+    logic [BLOCK_W-1:0] outstanding;
+    logic [FBITS_W-1:0] out_alloc;
+  } slot_t;
+
+  slot_t [1:0] slot_q;
+  slot_t [1:0] slot_d;
+  logic signed [FBITS_W-1:0] fullness_q;
+  logic signed [FBITS_W-1:0] fullness_d;
+  logic [FBITS_W-1:0] alloc_total_q;
+  logic [FBITS_W-1:0] released_q;
+  logic [FBITS_W-1:0] bits_per_frame_q;
+  logic [FBITS_W-1:0] buf_size_q;
+  logic current_q;
+  logic [PORT_W-1:0] owner_q;
+  logic [CYCLES_W-1:0] deadline_q;
+  logic timer_armed_q;
+  logic [1:0] timer_pending_q;  // deadline seen one and two cycles ago
+
+  logic fb_any;
+  logic [1:0] slot_fb_hit;
+  logic [1:0] slot_wb_hit;
+  logic fb_sel_slot;
+  logic [BITS_W-1:0] fb_sel_bits;
+  logic [ALLOC_W-1:0] fb_sel_alloc;
+  logic closing_slot;
+  logic timer_hit;
+  logic timeout_fire;
+  logic [FBITS_W-1:0] timeout_alloc;
+  logic [FBITS_W-1:0] level_fed;
+  logic signed [BUFFER_W-1:0] level_drained;
+  logic signed [BUFFER_W-1:0] level_over;
+
+  // FEEDBACK SELECT
+  always_comb begin
+    fb_sel_slot  = 1'b0;
+    fb_sel_bits  = '0;
+    fb_sel_alloc = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (fb_hit[port]) begin
+        fb_sel_slot |= fb_slot[port];
+        fb_sel_bits |= fb_bits[port];
+        fb_sel_alloc |= fb_alloc[port];
+      end
+    end
+  end
+
+  assign fb_any = |fb_hit;
+
+  // TIMEOUT
+  // The deadline is the cycle after the timeout cycle. The slot stops
+  // counting from the next cycle and the estimate lands two cycles later,
+  // which lines both up with feedback accepted in the timeout cycle.
+  assign closing_slot = !current_q;
+  assign timer_hit = timer_armed_q && timestamp_low == deadline_q;
+  assign timeout_fire = timer_pending_q[1] && slot_q[closing_slot].outstanding != '0;
+  assign timeout_alloc = timeout_fire ? slot_q[closing_slot].out_alloc : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_q      <= '0;
+      timer_armed_q   <= 1'b0;
+      timer_pending_q <= '0;
+    end else if (setup_valid) begin
+      timer_armed_q   <= 1'b0;
+      timer_pending_q <= '0;
+    end else if (fe_valid) begin
+      deadline_q      <= fe_deadline;
+      timer_armed_q   <= !fe_expire_now && !fe_expire_next;
+      timer_pending_q <= {fe_expire_now, fe_expire_next};
+    end else begin
+      timer_armed_q   <= timer_armed_q && !timer_hit;
+      timer_pending_q <= {timer_pending_q[0], timer_hit};
+    end
+  end
+
+  // SLOT UPDATE
+  assign slot_fb_hit = fb_any ? (fb_sel_slot ? 2'b10 : 2'b01) : 2'b00;
+  assign slot_wb_hit = wb_valid ? (wb_slot ? 2'b10 : 2'b01) : 2'b00;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      slot_d[slot] = slot_q[slot];
+
+      if (slot_fb_hit[slot]) begin
+        slot_d[slot].committed = slot_q[slot].committed + FBITS_W'(fb_sel_bits);
+        slot_d[slot].correction = slot_q[slot].correction + FBITS_W'(fb_sel_bits) -
+            FBITS_W'(fb_sel_alloc);
+      end
+      if (slot_fb_hit[slot] || slot_wb_hit[slot]) begin
+        slot_d[slot].outstanding = slot_q[slot].outstanding + BLOCK_W'(slot_wb_hit[slot]) -
+            BLOCK_W'(slot_fb_hit[slot]);
+        slot_d[slot].out_alloc = slot_q[slot].out_alloc +
+            (slot_wb_hit[slot] ? FBITS_W'(wb_alloc) : '0) -
+            (slot_fb_hit[slot] ? FBITS_W'(fb_sel_alloc) : '0);
+      end
+      if (slot_wb_hit[slot]) begin
+        slot_d[slot].alloc = slot_q[slot].alloc + FBITS_W'(wb_alloc);
+      end
+
+      if (timeout_fire && closing_slot == slot[0]) begin
+        slot_d[slot].timed_out = 1'b1;
+      end
+      if (timer_hit && closing_slot == slot[0]) begin
+        slot_d[slot].expired = 1'b1;
+      end
+
+      // frame end: close the current slot, open the other for the next frame
+      if (fe_valid && current_q == slot[0]) begin
+        slot_d[slot].closed = 1'b1;
+        if (fe_expire_now || fe_expire_next) begin
+          slot_d[slot].expired = 1'b1;
+        end
+      end
+      if (fe_valid && current_q != slot[0]) begin
+        slot_d[slot] = '0;
+        slot_d[slot].valid = 1'b1;
+        slot_d[slot].frame = fe_next_frame;
+      end
+
+      if (setup_valid) begin
+        slot_d[slot] = '0;
+        slot_d[slot].valid = slot == 0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= slot_d;
+    end
+  end
+
+  // BUFFER LEVEL
+  // Feedback of the cycle before a frame end lands with it, and is added
+  // before the drain.
+  assign level_fed = fullness_q + (fb_any ? FBITS_W'(fb_sel_bits) : '0);
+  assign level_drained = BUFFER_W'(fullness_q) + (fb_any ? BUFFER_W'(fb_sel_bits) : '0) -
+      BUFFER_W'(bits_per_frame_q);
+  assign level_over = BUFFER_W'(fullness_q) + (fb_any ? BUFFER_W'(fb_sel_bits) : '0) -
+      BUFFER_W'(buf_size_q);
+
+  assign overflow = fb_any && !setup_valid && level_over > 0;
+  assign underflow = fe_valid && !setup_valid && level_drained < 0;
+  assign timeout = timeout_fire && !setup_valid;
+
+  always_comb begin
+    if (setup_valid) begin
+      fullness_d = setup_cfg.buf_init;
+    end else if (fe_valid) begin
+      fullness_d = level_drained < 0 ? '0 : FBITS_W'(level_drained);
+    end else begin
+      fullness_d = level_fed;
+    end
+  end
+
+  // STREAM TOTALS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fullness_q    <= '0;
+      alloc_total_q <= '0;
+      released_q    <= '0;
+    end else begin
+      fullness_q <= fullness_d;
+      if (setup_valid) begin
+        alloc_total_q <= '0;
+        released_q    <= '0;
+      end else begin
+        if (wb_valid) begin
+          alloc_total_q <= alloc_total_q + FBITS_W'(wb_alloc);
+        end
+        if (fb_any || timeout_fire) begin
+          released_q <= released_q + (fb_any ? FBITS_W'(fb_sel_alloc) : '0) + timeout_alloc;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bits_per_frame_q <= '0;
+      buf_size_q       <= '0;
+    end else if (setup_valid) begin
+      bits_per_frame_q <= setup_cfg.bits_per_frame;
+      buf_size_q       <= setup_cfg.buf_size;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_q <= 1'b0;
+    end else if (setup_valid || fe_valid) begin
+      current_q <= !setup_valid && !current_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= '0;
+    end else if (wb_valid) begin
+      owner_q <= wb_port;
+    end
+  end
+
+  // OUTPUTS
+  assign sample.correction = slot_q[current_q].correction;
+  assign sample.fullness = fullness_q;
+  assign sample.fb_alloc_total = released_q;
+  assign alloc_total = alloc_total_q;
+  assign current_slot = current_q;
+  assign owner_port = owner_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^setup_cfg.stream;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_out
+    assign slot_valid[slot] = slot_q[slot].valid;
+    assign slot_frame[slot] = slot_q[slot].frame;
+    assign slot_expired[slot] = slot_q[slot].expired;
+    assign slot_done[slot] = slot_q[slot].closed &&
+        (slot_q[slot].outstanding == '0 || slot_q[slot].timed_out);
+    assign slot_timed_out[slot] = slot_q[slot].timed_out;
+    assign slot_committed[slot] = slot_q[slot].committed;
+    assign slot_alloc[slot] = slot_q[slot].alloc;
+    assign slot_outstanding[slot] = slot_q[slot].outstanding;
+    assign slot_out_alloc[slot] = slot_q[slot].out_alloc;
+  end
+
+endmodule
