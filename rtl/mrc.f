@@ -8,11 +8,16 @@ rtl/mrc_div.sv
 rtl/mrc_log2_rom.sv
 rtl/mrc_exp2_rom.sv
 rtl/mrc_inv1p0_rom.sv
+rtl/mrc_blk_scale.sv
 rtl/mrc_blk.sv
 rtl/mrc_arb.sv
 rtl/mrc_ctx.sv
+rtl/mrc_ledger_pool.sv
+rtl/mrc_ledger_stream.sv
 rtl/mrc_ledger.sv
+rtl/mrc_div_iter.sv
 rtl/mrc_fit.sv
 rtl/mrc_alloc.sv
+rtl/mrc_stream_ctl.sv
 rtl/mrc_regs.sv
 rtl/mrc_top.sv
