@@ -549,7 +549,7 @@ module mrc_blk
   logic [QP_W-1:0] qp_high_s7;
 
   always_comb begin
-    unique case (share_s7)
+    case (share_s7)
       SHARE_BLOCK: begin
         num_s7 = cv_s7;
         den_s7 = DEN_W'(cv_s7) + DEN_W'(rest_low_s7) + (DEN_W'(rest_high_s7) << HALF_SUMC_W);
