@@ -31,6 +31,18 @@ module mrc_fit_checker
     input logic     [            7:0]              queue_fill
 );
 
+  // Assertions start one cycle after reset release, because at the release
+  // edge the sampled values still come from reset.
+  logic armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
+
   localparam int unsigned ORDER_DEPTH = 256;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
 
@@ -106,7 +118,7 @@ module mrc_fit_checker
   end
 
   a_handoff_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       handoff |-> fit_alloc_job.stream == handoff_expected)
   else
     $error(
@@ -116,7 +128,7 @@ module mrc_fit_checker
     );
 
   a_drop_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) job_drop |-> job_stream == drop_expected)
+  assert property (@(posedge clk) disable iff (!armed_q) job_drop |-> job_stream == drop_expected)
   else
     $error(
         "mrc_fit_checker: job of stream %0d dropped, stream %0d is next in order",
@@ -125,7 +137,7 @@ module mrc_fit_checker
     );
 
   a_handoff_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       handoff |-> fit_alloc_job == expected_q[fit_alloc_job.stream])
   else
     $error(
@@ -134,13 +146,13 @@ module mrc_fit_checker
     );
 
   a_drop_is_stale :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       job_drop |-> regs_stream_gen[job_stream] != expected_q[job_stream].gen)
   else $error("mrc_fit_checker: job of stream %0d dropped at its current generation", job_stream);
 
   // BUSY FLAGS
   a_busy_matches_jobs :
-  assert property (@(posedge clk) disable iff (!rst_n) fit_regs_job_busy == (queued_q | in_alloc_q))
+  assert property (@(posedge clk) disable iff (!armed_q) fit_regs_job_busy == (queued_q | in_alloc_q))
   else
     $error(
         "mrc_fit_checker: busy %h, jobs queued %h, in alloc %h",
@@ -152,13 +164,13 @@ module mrc_fit_checker
   // ONE JOB PER STREAM
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     a_no_second_job :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         push_mask[s] |-> !fit_regs_job_busy[s] && !queued_q[s] && !in_alloc_q[s])
     else $error("mrc_fit_checker: job queued for stream %0d while its previous job is pending", s);
   end
 
   a_take_not_in_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       pick_take |-> !in_alloc_q[pick_stream] &&
                     !(fit_alloc_job_valid && fit_alloc_job.stream == pick_stream))
   else
@@ -167,7 +179,7 @@ module mrc_fit_checker
     );
 
   a_done_from_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       alloc_fit_job_done_valid |-> in_alloc_q[alloc_fit_job_done_stream])
   else
     $error(
@@ -176,7 +188,7 @@ module mrc_fit_checker
     );
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_fill) <= NUM_STREAMS)
+  assert property (@(posedge clk) disable iff (!armed_q) 32'(queue_fill) <= NUM_STREAMS)
   else $error("mrc_fit_checker: %0d masks queued", queue_fill);
 
   // HAND-OFF HANDSHAKE
@@ -193,13 +205,13 @@ module mrc_fit_checker
   end
 
   a_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       held_valid_q |-> fit_alloc_job_valid && fit_alloc_job == held_job_q)
   else $error("mrc_fit_checker: job withdrawn or changed before alloc took it");
 
   // CTX AND LEDGER
   a_fit_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
+  assert property (@(posedge clk) disable iff (!armed_q) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
   else $error("mrc_fit_checker: ctx access in phase %0d", ctx_phase);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,7 +227,7 @@ module mrc_fit_checker
   end
 
   a_closed_slot_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       query_sent_q && ledger_slot_closed |-> ledger_slot_frame == query_frame_q)
   else
     $error(

@@ -42,6 +42,18 @@ module mrc_ledger_checker
     input logic        [NUM_STREAMS-1:0][        1:0][FBITS_W-1:0] slot_out_alloc
 );
 
+  // Assertions start one cycle after reset release, because at the release
+  // edge the sampled values still come from reset.
+  logic armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
+
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   // SHADOW ENTRY STATE
@@ -116,12 +128,12 @@ module mrc_ledger_checker
 
     // TAKE
     a_take_offered :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         arb_ledger_take[port] |-> ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d took an entry that was not offered", port);
 
     a_take_free_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         arb_ledger_take[port] |-> free_tag_in_range[port] && !free_tag_live[port])
     else
       $error(
@@ -130,7 +142,7 @@ module mrc_ledger_checker
 
     // OFFER
     a_offer_free_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         ledger_arb_free_valid[port] |-> free_tag_in_range[port] && !free_tag_live[port])
     else
       $error(
@@ -141,19 +153,19 @@ module mrc_ledger_checker
 
     // A free entry must be offered once two cycles have passed without a take.
     a_offer_when_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         shadow_free[port] != '0 && !arb_ledger_take[port] ##1 !arb_ledger_take[port]
         |=> ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d has free entries but offers none", port);
 
     a_offer_empty_pool :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         shadow_free[port] == '0 |-> !ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d offers an entry from a full pool", port);
 
     // RETIRE
     a_retire_live_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         match_hit_s2[port] |-> retire_live[port] && retire_filled[port])
     else
       $error(
@@ -166,7 +178,7 @@ module mrc_ledger_checker
 
   // WRITEBACK
   a_writeback_live_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       blk_ledger_wb_valid |-> wb_in_range && wb_live && !wb_filled)
   else
     $error(
@@ -180,7 +192,7 @@ module mrc_ledger_checker
   // The total at issue covers a writeback of the issued stream only up to the
   // cycle before the issue.
   a_issue_after_writeback :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
       arb_blk_issue_valid && blk_ledger_wb_valid && !blk_ledger_wb.kill
       |-> blk_ledger_wb.stream != arb_blk_issue.req.stream)
   else
@@ -249,7 +261,7 @@ module mrc_ledger_checker
     end
 
     a_one_port_per_stream :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_s3[stream]))
+    assert property (@(posedge clk) disable iff (!armed_q) $onehot0(hit_s3[stream]))
     else
       $error(
           "mrc_ledger_checker: stream %0d counts feedback of ports %b together",
@@ -258,7 +270,7 @@ module mrc_ledger_checker
       );
 
     a_inflight_balance :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         balance_armed_q |-> inflight == outstanding_alloc)
     else
       $error(
@@ -269,7 +281,7 @@ module mrc_ledger_checker
       );
 
     a_correction_balance :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
         slot_committed[stream][current] - stream_sample[stream].correction == current_fed_alloc)
     else
       $error(
@@ -282,7 +294,7 @@ module mrc_ledger_checker
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_slot
       a_idle_slot_owes_nothing :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed_q)
           slot_outstanding[stream][slot] == '0 |-> slot_out_alloc[stream][slot] == '0)
       else
         $error(

@@ -37,6 +37,18 @@ module mrc_regs_checker
     input logic                       ctx_regs_dbg_ready
 );
 
+  // Assertions start one cycle after reset release, because at the release
+  // edge the sampled values still come from reset.
+  logic armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
+
   // REFERENCE HISTORY
   mrc_stream_state_e [NUM_STREAMS-1:0] state_prev_q;
   logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_prev_q;
@@ -62,11 +74,11 @@ module mrc_regs_checker
 
   // APB COMPLETION
   a_pready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable)
+  assert property (@(posedge clk) disable iff (!armed_q) apb_pready |-> apb_psel && apb_penable)
   else $error("mrc_regs_checker: PREADY outside an access phase");
 
   a_pslverr_with_pready :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready)
+  assert property (@(posedge clk) disable iff (!armed_q) apb_pslverr |-> apb_pready)
   else $error("mrc_regs_checker: PSLVERR without PREADY");
 
   a_quiet_in_reset :
@@ -76,12 +88,12 @@ module mrc_regs_checker
 
   // APB MASTER
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
                    apb_psel && !apb_penable |=> apb_psel && apb_penable)
   else $error("mrc_regs_checker: setup phase not followed by an access phase");
 
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
                    apb_psel && apb_penable && !apb_pready |=>
                    apb_psel && apb_penable && $stable(
       apb_paddr
@@ -94,16 +106,16 @@ module mrc_regs_checker
 
   // FRAME END
   a_fe_ready_outside_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) mrc_pipe_fe_ready)
+  assert property (@(posedge clk) disable iff (!armed_q) mrc_pipe_fe_ready)
   else $error("mrc_regs_checker: frame-end ready low outside reset");
 
   a_fe_valid_matches_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_fe_valid == (regs_fe_mask != '0))
+  assert property (@(posedge clk) disable iff (!armed_q) regs_fe_valid == (regs_fe_mask != '0))
   else $error("mrc_regs_checker: taken frame-end valid disagrees with its mask");
 
   // START JOBS
   a_start_names_starting_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_fit_start_valid |->
+  assert property (@(posedge clk) disable iff (!armed_q) regs_fit_start_valid |->
                    32'(regs_fit_start_stream) < NUM_STREAMS &&
                    regs_stream_state[regs_fit_start_stream] == STREAM_STARTING)
   else
@@ -113,12 +125,12 @@ module mrc_regs_checker
 
   // SHADOW READ PORT
   a_shadow_rvalid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
                    history_valid_q |-> regs_alloc_shadow_rvalid == alloc_fire_prev_q)
   else $error("mrc_regs_checker: shadow read data valid out of turn");
 
   a_shadow_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
                    alloc_regs_shadow_valid && !regs_alloc_shadow_ready |=>
                    alloc_regs_shadow_valid && $stable(
       alloc_regs_shadow_stream
@@ -127,7 +139,7 @@ module mrc_regs_checker
 
   // CONTEXT DEBUG PORT
   a_ctx_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed_q)
                    regs_ctx_dbg_valid && !ctx_regs_dbg_ready |=>
                    regs_ctx_dbg_valid && $stable(
       regs_ctx_dbg_bank
@@ -148,51 +160,51 @@ module mrc_regs_checker
         (state_prev_q[s] != STREAM_ACTIVE);
 
     a_edge_from_disabled :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      regs_stream_state[s] == STREAM_DISABLED |=>
                      regs_stream_state[s] inside {STREAM_DISABLED, STREAM_STARTING})
     else $error("mrc_regs_checker: stream %0d left DISABLED for %s", s, regs_stream_state[s].name);
 
     a_edge_from_starting :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      regs_stream_state[s] == STREAM_STARTING |=>
                      regs_stream_state[s] inside {STREAM_STARTING, STREAM_ACTIVE, STREAM_FLUSHING})
     else $error("mrc_regs_checker: stream %0d left STARTING for %s", s, regs_stream_state[s].name);
 
     a_edge_from_active :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      regs_stream_state[s] == STREAM_ACTIVE |=>
                      regs_stream_state[s] inside {STREAM_ACTIVE, STREAM_FLUSHING})
     else $error("mrc_regs_checker: stream %0d left ACTIVE for %s", s, regs_stream_state[s].name);
 
     a_edge_from_flushing :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      regs_stream_state[s] == STREAM_FLUSHING |=>
                      regs_stream_state[s] inside {STREAM_FLUSHING, STREAM_DISABLED, STREAM_STARTING})
     else $error("mrc_regs_checker: stream %0d left FLUSHING for %s", s, regs_stream_state[s].name);
 
     a_gen_advances_on_flush :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      entered_flushing |-> regs_stream_gen[s] == gen_prev_q[s] + GEN_W'(1))
     else $error("mrc_regs_checker: stream %0d entered FLUSHING without a new generation", s);
 
     a_gen_steady_otherwise :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      history_valid_q && !entered_flushing |-> regs_stream_gen[s] == gen_prev_q[s])
     else $error("mrc_regs_checker: stream %0d changed generation outside a flush", s);
 
     a_frame_zero_on_active :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      entered_active |-> regs_stream_frame[s] == '0)
     else $error("mrc_regs_checker: stream %0d became ACTIVE at frame %0d", s, regs_stream_frame[s]);
 
     a_frame_end_of_active_stream :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      history_valid_q && regs_fe_mask[s] |-> state_prev_q[s] == STREAM_ACTIVE)
     else $error("mrc_regs_checker: frame end taken for stream %0d, which was not ACTIVE", s);
 
     a_frame_end_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed_q)
                      history_valid_q && regs_fe_mask[s] |-> !fe_mask_prev_q[s])
     else $error("mrc_regs_checker: stream %0d took frame ends in consecutive cycles", s);
 
