@@ -6,6 +6,7 @@ dv/checkers/mrc_arb_checker.sv
 dv/checkers/mrc_blk_checker.sv
 dv/checkers/mrc_ctx_checker.sv
 dv/checkers/mrc_fit_checker.sv
+dv/checkers/mrc_ledger_checker.sv
 dv/checkers/mrc_regs_checker.sv
 +incdir+dv/tb
 +incdir+dv/tests/cases
