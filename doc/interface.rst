@@ -411,6 +411,8 @@ blocks whose bits have not counted, excluding timed-out frames), with rule 3
 applied.
 
 From the registers: ``MAD_MAX``, ``VOD_MAX``, ``P0_MAX``, ``BLOCK_CAP`` (k).
+These and ``FALLBACK_QP`` are read when the request is served, so firmware
+writes them only while no request is outstanding.
 
 Steps
 ~~~~~
@@ -474,7 +476,7 @@ reference model computes them from these formulas.
 * ``LOG2(x)`` for x > 0: with ``e = msb(x)`` and m the 8 bits below the
   highest set bit (``(x << (8 - e)) & 255`` if e < 8, else
   ``(x >> (e - 8)) & 255``), ``LOG2(x) = 4096 * e + LOG2_TAB[m]`` where
-  ``LOG2_TAB[m] = round(4096 * log2(1 + m / 256))`` (0 to 4088).
+  ``LOG2_TAB[m] = round(4096 * log2(1 + m / 256))`` (0 to 4084).
 * ``EXP2_TAB[m] = round(32768 * 2^(m / 256))`` for m = 0 to 255 (u2.15),
   used by the fit to turn a mean QP into a quantization step.
 
@@ -793,8 +795,9 @@ Error bits
      - ``NO_RECORD``
      - a request whose frame had no record
 
-Each error is charged to the stream it names and to no other. An error bit
-becomes visible over APB within 8 cycles of the transfer that set it.
+Each error is charged to the stream it names and to no other. An error set
+by a request is visible over APB once the request's response has left, and
+one set by feedback or a frame end within 8 cycles of that transfer.
 
 Commit
 ~~~~~~
