@@ -11,6 +11,10 @@ sim_build = mkdir -p $(SIM_CACHE) && poppy elab $(SIM_FLAGS) -f $(1) $(3) --top 
 sim_run = poppy sim $(SIM_FLAGS) -f $(1) $(3) --top $(2) --seed {seed} +seed={seed} \
   +test={test} {plusargs}
 
+# Tests with +random_start begin with every state element of the design at a
+# random value drawn from the test's seed.
+SIM_RANDOM_START := --two-state=random:{seed} --two-state-module $(TOP)
+
 # SYNTHESIS LINT
 # Macro models are trusted and stay black boxes.
 synth_lint_macros = $(foreach model,$(shell cat $(MACRO_LIST)),--ours $(model)) \
