@@ -85,6 +85,7 @@ test-unit: $(UNIT_TB_LIST) $(UNIT_TEST_LIST)
 test-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	$(RUN_TESTS) --suite top --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) \
 	  --logs $(BUILD_DIR)/test/top --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --plusarg-option "+random_start=$(SIM_RANDOM_START)" \
 	  --build "$(call sim_build,$(TB_LIST),$(TB_TOP),$(model_sources))" \
 	  --run "$(call sim_run,$(TB_LIST),$(TB_TOP),$(model_sources))"
 

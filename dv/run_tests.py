@@ -9,10 +9,10 @@ import sys
 import time
 
 # A test passes only if the simulator exits 0, its log holds a line that reads
-# exactly "TEST PASSED", and no line contains "TEST FAILED", "error" or
-# "assertion" in any case. The simulators print ERROR and %Error, hence the
-# case-blind match.
-FAIL_PATTERN = re.compile(r"TEST FAILED|error|assertion", re.IGNORECASE)
+# exactly "TEST PASSED", and no line contains "TEST FAILED" or the words
+# "error" or "assertion" in any case. The simulators print ERROR and %Error,
+# hence the case-blind match. Whole words, so a test may be named errors_*.
+FAIL_PATTERN = re.compile(r"TEST FAILED|\berror\b|\bassertion\b", re.IGNORECASE)
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 
 
@@ -66,11 +66,14 @@ def judge(log_text, exit_code):
     return None
 
 
-def run_one(test, template, log_dir, timeout):
+def run_one(test, template, log_dir, timeout, plusarg_options):
     name, seed, plusargs = test
     words = []
     for word in shlex.split(template.replace("{test}", name).replace("{seed}", str(seed))):
         words.extend(plusargs if word == "{plusargs}" else [word])
+    for plusarg, options in plusarg_options.items():
+        if plusarg in plusargs:
+            words.extend(shlex.split(options.replace("{seed}", str(seed))))
     log_path = log_dir / f"{name}.{seed}.log"
     start = time.monotonic()
     try:
@@ -98,6 +101,9 @@ def main():
     parser.add_argument("--build", help="command run once before the tests")
     parser.add_argument("--run", required=True,
                         help="command template with {test}, {seed} and {plusargs}")
+    parser.add_argument("--plusarg-option", action="append", default=[],
+                        metavar="PLUSARG=OPTIONS",
+                        help="simulator options added to every test that has PLUSARG")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     args = parser.parse_args()
@@ -108,6 +114,11 @@ def main():
     except (ListError, OSError) as error:
         print(f"{args.suite}: FAIL: {error}")
         return 1
+
+    plusarg_options = {}
+    for item in args.plusarg_option:
+        plusarg, _, options = item.partition("=")
+        plusarg_options[plusarg] = options
 
     args.logs.mkdir(parents=True, exist_ok=True)
 
@@ -128,10 +139,10 @@ def main():
     # RUN
     # The first test runs alone so that later ones find the build in place.
     outcomes = {}
-    outcomes[0] = run_one(tests[0], args.run, args.logs, args.timeout)
+    outcomes[0] = run_one(tests[0], args.run, args.logs, args.timeout, plusarg_options)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {
-            pool.submit(run_one, test, args.run, args.logs, args.timeout): index
+            pool.submit(run_one, test, args.run, args.logs, args.timeout, plusarg_options): index
             for index, test in enumerate(tests) if index > 0
         }
         for future in concurrent.futures.as_completed(futures):
