@@ -11,9 +11,13 @@ module tb;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1 clk = ~clk;
+
+  // Power-on reset falls before the first clock edge, so the asynchronous
+  // reset sees an edge even when the design starts from a random state.
+  initial #0.5 rst_n = 1'b0;
 
   // DUT PORTS
   logic apb_psel = 1'b0;

@@ -85,7 +85,8 @@ task automatic test_big_frame();
   latency_check = 1'b1;
   run_traffic(0, 2, 3, FE_FREE);
 
-  // block indices at and beyond N
+  // block indices at and beyond N, sent back to back, so above the specified load
+  latency_check = 1'b0;
   send_request(0, 0, stream_frame[0], BIG - 1, -1, STATUS_OK);
   send_request(0, 0, stream_frame[0], BIG, -1, STATUS_CLAMPED);
   send_request(1, 1, stream_frame[1], (1 << BLOCK_W) - 1, -1, STATUS_CLAMPED);
