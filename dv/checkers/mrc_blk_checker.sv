@@ -24,6 +24,8 @@ module mrc_blk_checker
     input logic         [   MANT_W-1:0] div_in_dividend,
     input logic         [   MANT_W-1:0] div_in_divisor,
     input logic                         num_zero_s9,
+    input logic                         kill_s7,
+    input logic                         kill_s9,
     input logic         [    CAP_W-1:0] block_cap_s7,
     input logic                         cap_scale_valid,
     input logic                         share_scale_valid,
@@ -156,7 +158,8 @@ module mrc_blk_checker
 
   a_divider_operands_normalized :
   assert property (@(posedge clk) disable iff (!armed_q)
-      (stage_valid_q[9] && !num_zero_s9) || (stage_valid_q[7] && block_cap_s7 != '0) |->
+      (stage_valid_q[9] && !kill_s9 && !num_zero_s9) ||
+      (stage_valid_q[7] && !kill_s7 && block_cap_s7 != '0) |->
       div_in_dividend[MANT_W-1] && div_in_divisor[MANT_W-1])
   else $error("mrc_blk_checker: divider operand not normalized");
 
@@ -208,6 +211,8 @@ bind mrc_blk mrc_blk_checker u_mrc_blk_checker (
     .div_in_dividend    (div_in_dividend),
     .div_in_divisor     (div_in_divisor),
     .num_zero_s9        (num_zero_s9),
+    .kill_s7            (record_table_q[stage_slot_q[7][SHORT_SLOT_W-1:0]].kill),
+    .kill_s9            (record_s9.kill),
     .block_cap_s7       (block_cap_s7),
     .cap_scale_valid    (cap_scale_valid),
     .share_scale_valid  (share_scale_valid),
