@@ -236,6 +236,7 @@ package mrc_pkg;
     logic [C_W-1:0] cavg;  // previous frame's average complexity
     logic [MAD_W-1:0] mad_pred;
     logic [VOD_W-1:0] vod_pred;
+    logic [9:0] qp_last;  // mean QP of the level's last frame, u6.4
   } mrc_level_t;
 
   // History entry, one per frame and level.
