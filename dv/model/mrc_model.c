@@ -119,6 +119,7 @@ typedef struct {
   int cprev_valid;
   uint64_t cprev;
   double cprev_real;
+  double twin_sigma, twin_xi1, twin_xi2;
   int64_t buf_high, buf_low;
   uint32_t buf_step;
 } frame_record;
@@ -151,6 +152,7 @@ typedef struct {
   int cprev_valid;
   uint64_t cprev;
   double cprev_real;
+  double twin_sigma, twin_xi1, twin_xi2;
   history_entry history[HISTORY_DEPTH];
   int history_count, history_next;
 } level_state;
@@ -529,6 +531,9 @@ static void prepare_record(stream_state* s, uint64_t frame) {
   rec->cprev_valid = lv->cprev_valid;
   rec->cprev = lv->cprev;
   rec->cprev_real = lv->cprev_real;
+  rec->twin_sigma = lv->twin_sigma;
+  rec->twin_xi1 = lv->twin_xi1;
+  rec->twin_xi2 = lv->twin_xi2;
   rec->buf_high = reading_signed_word(s->cfg.buf_high);
   rec->buf_low = reading_signed_word(s->cfg.buf_low);
   rec->buf_step = s->cfg.buf_step;
@@ -601,6 +606,9 @@ static void start_stream(stream_state* s, long long cycle) {
     lv->sigma = regs->def_sigma[l] & 0xFFFF;
     lv->xi2 = sign_extend(regs->def_xi2[l], 24);
     lv->log2_xi1 = sign_extend(regs->def_log2_xi1[l], 20);
+    lv->twin_sigma = lv->sigma / 4096.0;
+    lv->twin_xi1 = pow(2.0, (double)lv->log2_xi1 / 4096.0);
+    lv->twin_xi2 = (double)lv->xi2 / 16.0;
   }
 
   memset(s->records, 0, sizeof(s->records));
@@ -981,65 +989,101 @@ static void step10_update(stream_state* s, ledger_frame* lf, const block_result*
 }
 
 // REAL-VALUED TWIN
-static double twin_complexity(const block_result* out) {
-  return (sqrt(out->vod / 16.0) + sqrt(out->mad / 16.0)) / (1.0 + out->p0 / 256.0);
+// The twin takes the state the bit-exact model holds when the request is
+// served and evaluates the paper's equations on it in double precision.
+typedef struct {
+  double target, a, d, fullness, inflight;
+  double sigma, xi1, xi2;
+  int cprev_valid;
+  double cprev, sum_c;
+  double blocks, v, block_cap;
+  double mad, vod, p0;
+  int frame_qp, qp_min, qp_max, buf_step;
+  double buf_high, buf_low;
+} twin_inputs;
+
+static double twin_complexity(uint32_t mad, uint32_t vod, uint32_t p0) {
+  return (sqrt(vod / 16.0) + sqrt(mad / 16.0)) / (1.0 + p0 / 256.0);
 }
 
-static int twin_block_qp(const block_inputs* in, const ledger_frame* lf, const block_result* fixed) {
-  const frame_record* rec = in->rec;
-  double n = rec->blocks;
-  double v = fixed->v;
-  double sm = sqrt(fixed->mad / 16.0);
-  double sv = sqrt(fixed->vod / 16.0);
-  double c = twin_complexity(fixed);
-  double nm = rec->sigma / 4096.0 * sv + sm;
-  double xi2 = rec->xi2 / 16.0;
-  double xi1 = pow(2.0, rec->log2_xi1 / 4096.0);
-  double r = (double)(rec->target - in->a - in->d);
-  double rem = n - v;
-  double num, den, b, raw;
+static double twin_block_target(const twin_inputs* in, double c) {
+  double r = in->target - in->a - in->d;
+  double rem = in->blocks - in->v;
+  double num, den;
 
-  if (v == 0 && rec->cprev_valid) {
+  if (in->v == 0 && in->cprev_valid) {
     num = c;
-    den = c + rec->cprev_real * (n - 1);
-  } else if (v == 0) {
+    den = c + in->cprev * (in->blocks - 1);
+  } else if (in->v == 0) {
     num = 1;
-    den = n;
+    den = in->blocks;
   } else {
-    num = c * v;
-    den = c * v + lf->sum_c_real * (n - v - 1);
+    num = c * in->v;
+    den = c * in->v + in->sum_c * (in->blocks - in->v - 1);
   }
   if (den <= 0) {
     num = 1;
     den = rem;
   }
 
-  if (r <= 0) {
-    b = 0;
-  } else {
-    double share = r * num / den;
-    double cap = (double)in->block_cap < rem ? r * in->block_cap / rem : r;
-    b = fmin(fmin(share, cap), (double)ALLOC_LIMIT);
-  }
+  if (r <= 0) return 0;
+  double share = r * num / den;
+  double cap = in->block_cap < rem ? r * in->block_cap / rem : r;
+  return fmin(fmin(share, cap), (double)ALLOC_LIMIT);
+}
+
+static int twin_qp(const twin_inputs* in) {
+  double c = twin_complexity((uint32_t)in->mad, (uint32_t)in->vod, (uint32_t)in->p0);
+  double nm = in->sigma * sqrt(in->vod / 16.0) + sqrt(in->mad / 16.0);
+  double b = twin_block_target(in, c);
+  double raw;
 
   if (nm <= 0) {
-    raw = rec->qp_min;
-  } else if (b <= xi2) {
-    raw = rec->qp_max;
+    raw = in->qp_min;
+  } else if (b <= in->xi2) {
+    raw = in->qp_max;
   } else {
-    double q = nm * xi1 * xi1 / ((b - xi2) * (b - xi2));
-    raw = floor(6.0 * log2(q) + 4.0 + 0.5);
-    raw = fmin(fmax(raw, 0.0), 63.0);
+    double q = nm * in->xi1 * in->xi1 / ((b - in->xi2) * (b - in->xi2));
+    raw = fmin(fmax(floor(6.0 * log2(q) + 4.0 + 0.5), 0.0), 63.0);
   }
 
-  int64_t frame_qp = rec->frame_qp;
-  int64_t qp = clamp64((int64_t)raw, frame_qp - 2, frame_qp + 2);
-  int64_t predicted = in->fullness + in->inflight;
-  if (predicted > rec->buf_high)
-    qp = max64(qp, frame_qp + rec->buf_step);
-  else if (predicted < rec->buf_low)
-    qp = min64(qp, frame_qp - rec->buf_step);
-  return (int)clamp64(qp, rec->qp_min, rec->qp_max);
+  int64_t qp = clamp64((int64_t)raw, in->frame_qp - 2, in->frame_qp + 2);
+  double predicted = in->fullness + in->inflight;
+  if (predicted > in->buf_high)
+    qp = max64(qp, in->frame_qp + in->buf_step);
+  else if (predicted < in->buf_low)
+    qp = min64(qp, in->frame_qp - in->buf_step);
+  return (int)clamp64(qp, in->qp_min, in->qp_max);
+}
+
+static int twin_request_qp(const block_inputs* in, const ledger_frame* lf,
+                           const block_result* fixed) {
+  const frame_record* rec = in->rec;
+  twin_inputs t;
+  t.target = (double)rec->target;
+  t.a = (double)in->a;
+  t.d = (double)in->d;
+  t.fullness = (double)in->fullness;
+  t.inflight = (double)in->inflight;
+  t.sigma = rec->twin_sigma;
+  t.xi1 = rec->twin_xi1;
+  t.xi2 = rec->twin_xi2;
+  t.cprev_valid = rec->cprev_valid;
+  t.cprev = rec->cprev_real;
+  t.sum_c = lf->sum_c_real;
+  t.blocks = rec->blocks;
+  t.v = fixed->v;
+  t.block_cap = in->block_cap;
+  t.mad = fixed->mad;
+  t.vod = fixed->vod;
+  t.p0 = fixed->p0;
+  t.frame_qp = (int)rec->frame_qp;
+  t.qp_min = (int)rec->qp_min;
+  t.qp_max = (int)rec->qp_max;
+  t.buf_step = (int)rec->buf_step;
+  t.buf_high = (double)rec->buf_high;
+  t.buf_low = (double)rec->buf_low;
+  return twin_qp(&t);
 }
 
 // REQUESTS
@@ -1122,8 +1166,8 @@ int mrcm_request(long long cycle, int port, int stream, int frame, int block, in
       in.p0_max = model.regs.p0_max;
       in.block_cap = model.regs.block_cap;
       block_qp(&in, &out);
-      entry->twin_qp = twin_block_qp(&in, lf, &out);
-      step10_update(s, lf, &out, twin_complexity(&out));
+      entry->twin_qp = twin_request_qp(&in, lf, &out);
+      step10_update(s, lf, &out, twin_complexity(out.mad, out.vod, out.p0));
 
       entry->served = 1;
       entry->generation = s->generation;
@@ -1491,6 +1535,20 @@ int mrcm_twin_qp(int id) {
     return MRCM_UNKNOWN;
   }
   return model.requests[id].twin_qp;
+}
+
+int mrcm_frame_target(int stream, int frame, long long* target) {
+  *target = 0;
+  if (stream < 0 || stream >= model.num_streams) return 0;
+  const stream_state* s = &model.streams[stream];
+  for (int i = 0; i < RECORD_SLOTS; i++) {
+    const frame_record* rec = &s->records[i];
+    if (rec->valid && (rec->frame & 0xFFFF) == ((uint32_t)frame & 0xFFFF)) {
+      *target = (long long)rec->target;
+      return 1;
+    }
+  }
+  return 0;
 }
 
 int mrcm_protocol_faults(void) { return model.faults; }

@@ -32,6 +32,7 @@ int mrcm_irq(long long cycle);
 // DEBUG AND ACCURACY
 void mrcm_dump_stream(int stream);
 int mrcm_twin_qp(int id);
+int mrcm_frame_target(int stream, int frame, long long* target);
 int mrcm_protocol_faults(void);
 
 // Values that the model cannot predict in a given cycle.

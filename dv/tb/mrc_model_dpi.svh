@@ -14,3 +14,6 @@ import "DPI-C" function int mrcm_apb_write(input longint cycle, input int addr, 
 import "DPI-C" function int mrcm_apb_read(input longint cycle, input int addr, output int data,
                                           output int mask);
 import "DPI-C" function int mrcm_irq(input longint cycle);
+import "DPI-C" function int mrcm_twin_qp(input int id);
+import "DPI-C" function int mrcm_frame_target(input int stream, input int frame,
+                                              output longint target);
