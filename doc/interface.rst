@@ -514,16 +514,175 @@ VOD ``floor(Sum / count)``. Here ``bits`` is the frame's exact total or, after
 a timeout, the estimate. The history is kept as a ring of 16 per level and is
 read through the context debug window.
 
-Fit number format
-~~~~~~~~~~~~~~~~~
+Model fit
+---------
 
-The fit works on values ``m * 2^e`` with a signed 32-bit mantissa m, which is
-normalized so that bit 30 differs from bit 31 unless m is zero, and a signed
-8-bit exponent e. Sums, products and quotients are normalized after each
-operation by truncation toward minus infinity. Conversions to the stored
-formats (u4.12, s19.4, s7.12 through ``LOG2``) truncate the same way. The
-three-step fit, the predictor and the budget-based allocation are not built
-yet, and their steps will be specified here bit for bit when they are.
+The job of frame f refits the rate model of the frame's level l after it has
+written the frame's history entry. The model is the one that step 8 of Block
+QP inverts, ``S = xi1 * sqrt((sigma * sqrt(VOD) + sqrt(MAD)) / Q) + xi2`` with
+S in bits per block, and the fit takes the three steps of Section V of the
+paper (equations 48, 49 and 52). All values are integers, and ``>>``,
+``msb``, ``norm16``, ``ratio``, ``LOG2`` and ``EXP2_TAB`` are those of Block
+QP. Sums are exact, so their order does not matter, and nothing is rounded
+except where a formula shows it. A job whose frame had no served block writes
+no history entry and leaves the level word as it was.
+
+Two helpers are used beyond Block QP:
+
+* ``ratio(num, den)`` is step 6 of Block QP applied to any num, den > 0, so
+  s may be negative. Its value is ``q * 2^-s``.
+* ``scale(x, k)`` is ``x << k`` for k >= 0 and ``x >> -k`` otherwise. Where a
+  scaled value is bounded by ``min``, the bound applies to the exact value, so
+  a left shift never wraps.
+
+Entries
+~~~~~~~
+
+The fit reads the n = min(``hist_count`` + 1, 16) newest entries of the
+level's ring, counting the entry just written, and numbers them i = 0 to
+n - 1 from the oldest. From each entry's ``bits_avg`` (S, u20.4), ``qp_avg``
+(qp), ``mad_avg`` and ``vod_avg`` it forms these terms:
+
+* ``sv = isqrt(vod_avg << 8)`` and ``sm = isqrt(mad_avg << 8)``, u10.6 as in
+  Block QP;
+* ``t = 64 - qp``, ``e = floor(t / 96)`` (-10 to 0), ``r = t - 96 * e``,
+  ``m = floor(8 * r / 3)`` and ``E = EXP2_TAB[m]``, so that ``E * 2^(e - 15)``
+  is 1/Q = 2^((4 - QP) / 6);
+* ``A = (sv * E) >> (5 - e)`` and ``B = (sm * E) >> (5 - e)``, which are
+  sqrt(VOD)/Q and sqrt(MAD)/Q in u.16.
+
+For a sigma g (u4.12) the entry's regressor is
+
+* ``W = ((g * A) >> 12) + B``, the model numerator over Q in u.16, and
+* ``Z = isqrt(W << 8)``, its square root in u.12.
+
+Linear step
+~~~~~~~~~~~
+
+A linear step fits xi1 and xi2 to the Z of a given sigma (equations 48 and
+49). With the sums over the n entries ``SZ = sum(Z)``, ``SS = sum(S)``,
+``SZZ = sum(Z * Z)`` and ``SZS = sum(Z * S)``:
+
+1. ``DET = n * SZZ - SZ * SZ`` and ``NUM = n * SZS - SZ * SS``.
+2. The step is singular if ``DET <= (n * SZZ) >> 10``. Identical Q values
+   and statistics give DET = 0, and so does a set of entries whose Z are all
+   0.
+3. The step is non-physical if ``NUM <= 0``, which is xi1 at or below zero.
+4. Otherwise ``(qx, sx) = ratio(NUM, DET)``. xi1 is then
+   ``qx * 2^(8 - sx)`` bits per block per unit of sqrt(NM/Q).
+5. ``P = min(scale(qx * SZ, -sx), 2^44)`` and
+   ``xi2 = floor((SS - P) / n)``, in bits per block, s.4.
+
+Steps
+~~~~~
+
+Let g0 be the level's stored ``sigma``.
+
+1. If n < 2, the fit is singular.
+2. Run a linear step with the Z of g0.
+3. Sigma step (equation 52). With ``(rq, rs) = ratio(DET, NUM)`` of step 2,
+   which is 1/xi1, and the xi2 of step 2, form for each entry
+   ``d = S - xi2``, ``U = sgn(d) * min(scale(|d| * rq, -rs), 2^20 - 1)``
+   (u.12 with sign, (S - xi2)/xi1) and ``T = (U * U) >> 8`` (u.16). Then
+   ``SN = sum((T - B) * A)`` and ``SD = sum(A * A)``.
+
+   * If SD = 0, sigma is kept: ``g1 = g0``.
+   * Else if SN <= 0, the fit is non-physical.
+   * Else, with ``(qs, ss) = ratio(SN, SD)``,
+     ``g1 = min(scale(qs, 12 - ss), 65535)``. If g1 = 0, the fit is
+     non-physical.
+
+4. Run a linear step with the Z of g1.
+
+If any step is singular or non-physical, the level keeps ``sigma``, ``xi2``
+and ``log2_xi1`` as they were and ``fits`` does not change. Otherwise the
+results of step 4 are stored:
+
+* ``sigma = g1``;
+* ``xi2 = clamp(xi2, -2^23, 2^23 - 1)`` (s19.4);
+* ``log2_xi1 = clamp(LOG2(qx) - 4096 * sx + 8 * 4096, -2^19, 2^19 - 1)``
+  (s7.12);
+* ``fits = min(fits + 1, 31)``.
+
+MAD and VOD predictors
+~~~~~~~~~~~~~~~~~~~~~~
+
+The predictor ``x_next = a1 * x_last + a2`` is fitted separately for
+``mad_avg`` and ``vod_avg`` over consecutive pairs of the same n entries,
+with x_i the statistic of entry i.
+
+* If n < 3, the prediction is x_(n-1).
+* Otherwise, with p = n - 1 pairs (x_i, x_(i+1)) for i = 0 to p - 1, form
+  ``SX = sum(x_i)``, ``SY = sum(x_(i+1))``, ``SXX = sum(x_i * x_i)``,
+  ``SXY = sum(x_i * x_(i+1))``, ``DP = p * SXX - SX * SX`` and
+  ``NP = p * SXY - SX * SY``.
+* If ``DP <= (p * SXX) >> 10``, the prediction is x_(n-1).
+* Otherwise, with ``G = p * x_(n-1) - SX``, the correction K is 0 if NP or G
+  is 0, and else
+  ``K = sgn(NP) * sgn(G) * min(scale(qa * |G|, -sa), 2^44)`` with
+  ``(qa, sa) = ratio(|NP|, DP)``. The prediction is
+  ``floor((SY + K) / p)``, which is a1 * x_(n-1) + a2.
+
+``mad_pred`` and ``vod_pred`` are the predictions clamped to
+[0, 2^16 - 1] and [0, 2^24 - 1].
+
+Level word
+~~~~~~~~~~
+
+A job with a history entry writes the level word of its frame's level once,
+after the fit, with:
+
+* the model and ``fits`` as above;
+* ``hist_count`` and ``hist_next`` advanced past the new entry;
+* ``cavg`` and ``cavg_valid`` as ``cprev`` is defined under Frame records;
+* ``mad_pred`` and ``vod_pred``;
+* ``qp_last``, the new entry's ``qp_avg``.
+
+The record of frame f + 2 takes the parameters of its own level as they are
+after job f. A start writes every level word with the level's defaults and
+every other field zero.
+
+Value ranges
+~~~~~~~~~~~~
+
+Every field value keeps the terms within these magnitudes, so signed 64-bit
+arithmetic holds them all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - below
+     - value
+     - below
+   * - A
+     - 2^27
+     - SZZ
+     - 2^44
+   * - B
+     - 2^23
+     - DET, SZS
+     - 2^48
+   * - W
+     - 2^31
+     - NUM
+     - 2^52
+   * - Z
+     - 2^20
+     - T
+     - 2^32
+   * - SZ
+     - 2^24
+     - SN (magnitude)
+     - 2^63
+   * - SS
+     - 2^28
+     - SD
+     - 2^58
+   * - U (magnitude)
+     - 2^20
+     - SXX, SXY of VOD
+     - 2^52
 
 Registers
 ---------
