@@ -265,7 +265,8 @@ Coding structure
 
 An HGOP has G = 2^``gop_log2`` frames (G is 1, 2, 4, 8 or 16), and an intra
 period has ``hgops`` HGOPs. Frame f of a stream (counted in coding order from
-its start) sits at position p = f mod G of its HGOP. Position 0 is level 0 (an
+its start) sits at position p = f mod G of its HGOP, or as Budget
+allocation defines after a structure change. Position 0 is level 0 (an
 I frame at the start of an intra period, a P frame otherwise), and the other
 positions follow the dyadic coding order:
 
@@ -489,15 +490,7 @@ Frame records
 The job of frame f prepares the record of frame f + 2, and the start work
 prepares frames 0 and 1. Let l be the level of the record's frame.
 
-* ``target`` T is ``BITS_PER_FRAME``. The budget-based allocation (intra
-  period, HGOP, level and sensitivity) is specified with the fit below and is
-  not built yet.
-* ``frame_qp`` is the initial-QP rule:
-  ``qp0 = INITQP_QP[n]`` where n is the number of thresholds i (0 to 4) of the
-  stream's resolution class with ``BITS_PER_FRAME >= INITQP_THRESH[class][i]
-  * N`` (thresholds are bits per pixel in u4.8, and a block has 256 pixels), so
-  n = 0 gives ``INITQP_QP[0]``. Then ``frame_qp = qp0`` for level 0 and
-  ``qp0 + l + 1`` above it, clamped to ``[qp_min, qp_max]``.
+* ``target`` T and ``frame_qp`` come from the budget allocation below.
 * The model parameters are the level's current ones. Until the fit is built,
   these are the defaults ``DEF_SIGMA``, ``DEF_XI2`` and ``DEF_LOG2_XI1`` of
   the level, written when the stream starts.
@@ -505,7 +498,8 @@ prepares frames 0 and 1. Let l be the level of the record's frame.
   frame of level l whose job has run and which had at least one served block,
   and ``cprev_valid`` says whether there is one. The job of frame f updates
   its own level's value before it prepares record f + 2.
-* N, the QP limits and the buffer marks come from the stream's configuration.
+* N, the QP limits and the buffer marks come from the configuration in force
+  for the record's frame (see Commit).
 
 Each job also writes a history entry for its frame's level when the frame had
 at least one served block: bits per block ``floor(16 * bits / count)``
@@ -683,6 +677,159 @@ arithmetic holds them all.
      - 2^20
      - SXX, SXY of VOD
      - 2^52
+
+Budget allocation
+-----------------
+
+Each stream carries a budget state that is written by its start work and its
+jobs only. The start work sets the state up and prepares records 0 and 1, and
+the job of frame f first charges frame f and then prepares record f + 2.
+Records are therefore prepared in frame order, and the steps below run once
+per record in that order. The allocation follows Section IV of the paper
+(equations 12, 13, 36 and 39). All values are integers. ``>>``, ``isqrt``,
+``clamp``, ``LOG2`` and ``EXP2_TAB`` are those of Block QP, and
+``sdiv(a, b) = sgn(a) * floor(|a| / b)`` for b > 0 is the quotient truncated
+toward zero.
+
+Positions
+~~~~~~~~~
+
+Positions are counted from the anchor frame a, which is frame 0 at the start
+and the first frame of a new structure after a commit (see Commit). Frame r
+sits at position ``p = (r - a) mod G`` of its HGOP, and its HGOP has index
+``h = floor((r - a) / G) mod hgops`` in its intra period. The frame's level l
+is that of position p in the table under Coding structure. Record r begins an
+HGOP when p = 0, and an intra period when also h = 0. With
+``L = gop_log2``, an HGOP holds ``N_l`` frames of level l: one of level 0,
+``2^(l - 1)`` of each level l from 1 to L, and none above L.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - format
+     - meaning
+   * - P
+     - s46
+     - budget left in the intra period, less the targets of prepared records
+   * - ``Rem[l]``, l = 0 to 4
+     - s46
+     - budget left for level l in the current HGOP
+   * - ``left[l]``
+     - u4
+     - frames of level l in the current HGOP whose records are not prepared
+   * - ``Javg[l]``
+     - s7.8
+     - running average of the level's log2 sensitivity
+   * - ``seeded[l]``
+     - 1 bit
+     - ``Javg[l]`` holds a value
+   * - ``Tpend[0]``, ``Tpend[1]``
+     - u31
+     - target of the last prepared record with frame bit 0 equal to 0 and 1
+   * - ``hgops_begun``
+     - 0 to 3
+     - HGOPs begun since the start or the last structure change, saturating
+
+The start sets every field to 0 and the anchor to frame 0. The magnitudes stay
+below 2^45, so the fields never wrap.
+
+Charge
+~~~~~~
+
+The job of frame f takes S, the frame's bits as its history entry counts them
+(the exact total or, after a timeout, the estimate), as a signed 32-bit
+value. With ``D = Tpend[f mod 2] - S``:
+
+* ``P = P + D``;
+* if record f + 2 is at position p >= 2, frame f lies in the same HGOP and
+  ``Rem[k] = Rem[k] + D``, where k is the level of position p - 2.
+
+In every other case frame f belongs to an HGOP whose level budgets are
+already replaced, and only P takes the difference.
+
+Preparing record r
+~~~~~~~~~~~~~~~~~~
+
+1. Commit. A pending group that falls due at r is applied as Commit
+   describes. From here on the configuration, positions and level are those
+   in force for r.
+2. Intra period (equation 12). If r begins an intra period, with
+   ``A = BITS_PER_FRAME * G * hgops``, ``P = clamp(P, -A, A) + A``. The
+   clamp limits how much of one period's surplus or deficit reaches the next.
+3. HGOP (equations 13 and 36). If r begins an HGOP:
+
+   * ``hgops_begun = min(hgops_begun + 1, 3)`` and
+     ``H = sdiv(P, hgops - h)``;
+   * the weights are ``w[0]`` = the I weight if h = 0 and the P weight
+     otherwise, and ``w[l]`` = B\ :sub:`l` for l = 1 to 4, each taken as
+     ``max(w, 1)`` (u4.4 codes);
+   * ``W[l] = w[l] * N_l`` for l = 0 to L;
+   * with X = H, for l = 0 to L in turn:
+     ``F = sdiv(W[l] * X, W[l] + ... + W[L])``, ``Rem[l] = F``,
+     ``left[l] = N_l`` and ``X = X - F``. Each level thus gets its share of
+     what the lower levels' whole budgets leave, and level L gets the rest
+     exactly;
+   * ``Rem[l] = 0`` and ``left[l] = 0`` for l above L.
+
+4. Sensitivity. From the level word of level l, as it is after the fit of
+   the same job:
+
+   * ``sm = isqrt(mad_pred << 8)``, ``sv = isqrt(vod_pred << 8)`` and the
+     predicted numerator ``NP = ((sigma * sv) >> 12) + sm`` (u15.6);
+   * ``lq = ((qp_last - 64) * 10923) >> 8``, the log2 of the quantization
+     step of the level's last frame in s.12, from its mean QP;
+   * ``J = clamp((((lq - LOG2(max(NP, 1)) + 6 * 4096) >> 1) - log2_xi1) >> 4,
+     -2^15, 2^15 - 1)``, the log2 of sqrt(Q_prev) / (xi1 * sqrt(NP)) in
+     s7.8.
+
+   This is the paper's PSNR-per-bit slope up to a factor that is constant
+   within a level, so it cancels in the share below.
+
+5. Target (equation 39). With ``R = Rem[l]`` and ``n = max(left[l], 1)``:
+
+   * if R <= 0, ``Tr = 0``;
+   * else if ``hgops_begun <= 2`` or ``seeded[l] = 0``, the target is
+     uniform, ``Tr = floor(R / n)``;
+   * otherwise ``d = clamp(J - Javg[l], -2048, 2047)``,
+     ``w = EXP2_TAB[d & 255] << ((d >> 8) + 8)``, which is
+     2^23 * J / J_avg, and ``Tr = floor(R * w / (w + (n - 1) * 2^23))``.
+
+   ``T = min(Tr, 2^31 - 1)``.
+
+6. Average. If ``seeded[l] = 0``, ``Javg[l] = J`` and ``seeded[l] = 1``.
+   Otherwise ``Javg[l] = Javg[l] + ((J - Javg[l]) >> s)`` with s = 0 for
+   level 0 and l - 1 above, so the average spans about one HGOP of the
+   level's frames.
+7. Provisional charge. The next frame is assumed to spend its target:
+   ``P = P - T``, ``Rem[l] = Rem[l] - T``, ``left[l] = max(left[l] - 1, 0)``
+   and ``Tpend[r mod 2] = T``.
+8. Frame QP. With the per-block target ``TB = floor(16 * T / N)`` (s.4) and
+   the level's ``xi2``, ``log2_xi1`` and ``fits``:
+
+   * if ``TB <= xi2``, ``frame_qp = qp_max``;
+   * else if ``fits = 0``, the initial-QP rule below;
+   * else if NP = 0, ``frame_qp = qp_min``;
+   * else, with ``X = TB - xi2``,
+     ``lq = LOG2(NP) - 6*4096 - 2 * (LOG2(X) - 4*4096 - log2_xi1)``,
+     ``q12 = 6 * lq + 4 * 4096`` and
+     ``frame_qp = clamp(clamp((q12 + 2048) >> 12, 0, 63), qp_min, qp_max)``,
+     which is step 8 of Block QP with the frame's prediction.
+
+   The initial-QP rule (equation 43) is
+   ``qp0 = INITQP_QP[n]``, where n is the number of thresholds i (0 to 4) of
+   the stream's resolution class with
+   ``BITS_PER_FRAME >= INITQP_THRESH[class][i] * N`` (thresholds are bits per
+   pixel in u4.8, and a block has 256 pixels), so n = 0 gives
+   ``INITQP_QP[0]``. Then ``frame_qp = qp0`` for level 0 and ``qp0 + l + 1``
+   above it, clamped to ``[qp_min, qp_max]``. Resolution class 3 uses the
+   thresholds of class 2.
+
+The record then takes T, ``frame_qp``, the level's model parameters and
+``cprev`` as Frame records lists.
 
 Registers
 ---------
@@ -961,15 +1108,42 @@ one set by feedback or a frame end within 8 cycles of that transfer.
 Commit
 ~~~~~~
 
-Not built yet. A commit written in cycle t is carried by the first frame end
-of the stream taken after t, say that of frame f. The job of frame f and later
-jobs apply the weights and limits (weights, QP limits, watermarks and step) at
-the first HGOP boundary at or after frame f + 2 and the rate and structure
-(bits per frame, G, ``hgops``, N, resolution class and buffer size) at the
-first intra-period boundary at or after frame f + 2. ``CTRL.commit`` reads 1
-until both are applied, and shadow writes in that time complete with
-``apb_pslverr`` and no effect. The port binding changes only when a stream
-starts.
+Writing 1 to ``CTRL.commit`` in cycle t, while the stream is STARTING or
+ACTIVE and no commit is pending, makes a commit pending from cycle t + 1.
+In any other case the bit is ignored. While a commit is pending,
+``CTRL.commit`` reads 1 and shadow writes complete with ``apb_pslverr`` and no
+effect, so the committed values are the shadow configuration as it stood in
+cycle t, checked as at a start. A flush drops a pending commit.
+
+The commit is carried by the first frame end of the stream taken in a cycle
+after t, say that of frame f. Its fields are applied in two groups, each at
+step 1 of the first record r >= f + 2 that the group waits for:
+
+* weights and limits (both weight registers, ``qp_min``, ``qp_max``,
+  ``BUF_HIGH``, ``BUF_LOW`` and ``buf_step``) at the first record that begins
+  an HGOP, so that HGOP's level budgets use the new weights;
+* rate and structure (``BITS_PER_FRAME``, G, ``hgops``, N, resolution class
+  and ``BUF_SIZE``) at the first record that begins an intra period. That
+  record becomes the anchor of the positions, ``hgops_begun`` restarts from 0
+  and every ``seeded[l]`` is cleared, so the next two HGOPs have uniform
+  targets. The buffer drains the new ``BITS_PER_FRAME`` from the frame end of
+  frame r on and checks overflow against the new ``BUF_SIZE`` for feedback
+  accepted after the frame end of frame r - 1.
+
+Whether a record begins an HGOP or an intra period is decided with the
+structure in force before the group is applied. When both groups fall on one
+record, weights and limits are applied first. ``BUF_INIT`` and the port are
+not applied, so the fullness carries on and the port binding changes only
+when a stream starts.
+
+Let r\ :sub:`last` be the later of the two records. ``CTRL.commit`` reads 1
+until the job of frame r\ :sub:`last` - 1 has finished and reads 0 from the
+cycle in which ``JOB_FRAME`` shows that job. For example, with G = 4 and
+``hgops`` = 2, a commit written during frame 5 or 6 is carried by frame end 5
+or 6, both groups apply at record 8 (prepared by job 6), and ``CTRL.commit``
+clears with job 7. Written during frame 7, it is carried by frame end 7, the
+weights and limits apply at record 12, the rate and structure at record 16,
+and ``CTRL.commit`` clears with job 15.
 
 Where transfers meet
 --------------------
