@@ -565,7 +565,8 @@ A linear step fits xi1 and xi2 to the Z of a given sigma (equations 48 and
 4. Otherwise ``(qx, sx) = ratio(NUM, DET)``. xi1 is then
    ``qx * 2^(8 - sx)`` bits per block per unit of sqrt(NM/Q).
 5. ``P = min(scale(qx * SZ, -sx), 2^44)`` and
-   ``xi2 = floor((SS - P) / n)``, in bits per block, s.4.
+   ``xi2 = clamp(floor((SS - P) / n), -2^23, 2^23 - 1)``, in bits per block,
+   s19.4.
 
 Steps
 ~~~~~
@@ -593,7 +594,7 @@ and ``log2_xi1`` as they were and ``fits`` does not change. Otherwise the
 results of step 4 are stored:
 
 * ``sigma = g1``;
-* ``xi2 = clamp(xi2, -2^23, 2^23 - 1)`` (s19.4);
+* ``xi2``;
 * ``log2_xi1 = clamp(LOG2(qx) - 4096 * sx + 8 * 4096, -2^19, 2^19 - 1)``
   (s7.12);
 * ``fits = min(fits + 1, 31)``.
