@@ -129,7 +129,7 @@ typedef struct {
   uint64_t frame;
   uint32_t level;
   int closed;
-  long long timeout_cycle;
+  long long end_cycle, timeout_cycle;
   int64_t alloc;
   int64_t committed;
   int64_t counted_alloc;
@@ -499,6 +499,71 @@ static stream_config decode_shadow(const uint32_t shadow[]) {
   return cfg;
 }
 
+// REAL-VALUED FIT
+// The twin's sigma, xi1 and xi2 come from the paper's three steps in double
+// precision over the level's history, and are kept when the result is singular
+// or not physical.
+typedef struct {
+  double bits, q, sqrt_mad, sqrt_vod;
+} twin_point;
+
+static int twin_points(const level_state* lv, twin_point points[]) {
+  int count = lv->history_count;
+  for (int i = 0; i < count; i++) {
+    const history_entry* h =
+        &lv->history[(lv->history_next - count + i + HISTORY_DEPTH) % HISTORY_DEPTH];
+    points[i].bits = h->bits_avg / 16.0;
+    points[i].q = pow(2.0, (h->qp_avg / 16.0 - 4.0) / 6.0);
+    points[i].sqrt_mad = sqrt(h->mad_avg / 16.0);
+    points[i].sqrt_vod = sqrt(h->vod_avg / 16.0);
+  }
+  return count;
+}
+
+static int twin_fit_xi(const twin_point points[], int count, double sigma, double* xi1,
+                       double* xi2) {
+  double sum_s = 0, sum_z = 0, sum_sz = 0, sum_zz = 0;
+  for (int i = 0; i < count; i++) {
+    const twin_point* p = &points[i];
+    double z = sqrt((sigma * p->sqrt_vod + p->sqrt_mad) / p->q);
+    sum_s += p->bits;
+    sum_z += z;
+    sum_sz += p->bits * z;
+    sum_zz += z * z;
+  }
+  double det = count * sum_zz - sum_z * sum_z;
+  if (!(det > 1e-9 * count * sum_zz)) return 0;
+  *xi1 = (count * sum_sz - sum_s * sum_z) / det;
+  *xi2 = (sum_s - *xi1 * sum_z) / count;
+  return *xi1 > 0;
+}
+
+static void twin_fit_sigma(const twin_point points[], int count, double xi1, double xi2,
+                           double* sigma) {
+  double num = 0, den = 0;
+  for (int i = 0; i < count; i++) {
+    const twin_point* p = &points[i];
+    double y = (p->bits - xi2) / xi1;
+    num += y * y * p->sqrt_vod / p->q - p->sqrt_vod * p->sqrt_mad / (p->q * p->q);
+    den += p->sqrt_vod * p->sqrt_vod / (p->q * p->q);
+  }
+  if (den > 0) *sigma = num / den;
+}
+
+static void twin_fit(level_state* lv) {
+  twin_point points[HISTORY_DEPTH];
+  int count = twin_points(lv, points);
+  double sigma = lv->twin_sigma, xi1, xi2;
+  if (count < 2) return;
+  if (!twin_fit_xi(points, count, sigma, &xi1, &xi2)) return;
+  twin_fit_sigma(points, count, xi1, xi2, &sigma);
+  if (!(sigma > 0)) return;
+  if (!twin_fit_xi(points, count, sigma, &xi1, &xi2)) return;
+  lv->twin_sigma = sigma;
+  lv->twin_xi1 = xi1;
+  lv->twin_xi2 = xi2;
+}
+
 // FRAME RECORDS
 static uint32_t initial_frame_qp(const stream_config* cfg, uint32_t level) {
   const global_regs* regs = &model.regs;
@@ -655,8 +720,13 @@ static void stream_transition(stream_state* s) {
 }
 
 // LEDGER
-static void complete_frame(stream_state* s, ledger_frame* lf, int64_t bits, int timed_out) {
+static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long cycle);
+
+// The job of a frame needs the frame's bits, so it runs when the frame closes.
+static void complete_frame(stream_state* s, ledger_frame* lf, int64_t bits, int timed_out,
+                           long long cycle) {
   write_history(s, lf, bits, timed_out);
+  run_job(s, lf, bits, cycle);
   lf->used = 0;
 }
 
@@ -666,7 +736,7 @@ static void frame_timeout(stream_state* s, ledger_frame* lf) {
   s->inflight -= lf->outstanding_alloc;
   trace(s, cycle, "timeout frame %llu outstanding %u estimate %lld",
         (unsigned long long)lf->frame, lf->outstanding, (long long)estimate);
-  complete_frame(s, lf, estimate, 1);
+  complete_frame(s, lf, estimate, 1, cycle);
   set_error(s, ERR_FB_TIMEOUT, cycle);
 }
 
@@ -682,7 +752,7 @@ static void count_feedback(stream_state* s, ledger_frame* lf, const request_entr
         (unsigned long long)lf->frame, entry->block, bits, (long long)entry->alloc,
         (long long)s->fullness);
   if (s->fullness > (int64_t)s->ledger_buf_size) set_error(s, ERR_BUF_OVERFLOW, cycle);
-  if (lf->closed && lf->outstanding == 0) complete_frame(s, lf, lf->committed, 0);
+  if (lf->closed && lf->outstanding == 0) complete_frame(s, lf, lf->committed, 0, cycle);
   refresh(s, cycle);
 }
 
@@ -754,18 +824,18 @@ static void apply_commit(stream_state* s, uint64_t frame, long long cycle) {
 }
 
 // FRAME END AND JOBS
-static void run_job(stream_state* s, ledger_frame* lf, long long cycle) {
+static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long cycle) {
   level_state* lv = &s->levels[lf->level];
+  (void)bits;
   if (lf->count > 0) {
     lv->cprev = lf->sum_c / lf->count;
     lv->cprev_real = lf->sum_c_real / lf->count;
     lv->cprev_valid = 1;
+    twin_fit(lv);
   }
-  apply_commit(s, lf->frame + 2, cycle);
+  apply_commit(s, lf->frame + 2, lf->end_cycle);
   prepare_record(s, lf->frame + 2);
-  s->job_frame_word = 0x80000000u | (uint32_t)(lf->frame & 0xFFFF);
-  s->job_pending_until = cycle + model.regs.guard_cycles;
-  s->job_frame_uncertain = 0;
+  trace(s, cycle, "job %llu done", (unsigned long long)lf->frame);
 }
 
 static int frame_end_taken(const stream_state* s, long long cycle) {
@@ -795,12 +865,15 @@ static void take_frame_end(stream_state* s, long long cycle) {
   }
 
   closing->closed = 1;
+  closing->end_cycle = cycle;
   closing->timeout_cycle = cycle + model.regs.fb_timeout;
-  run_job(s, closing, cycle);
+  s->job_frame_word = 0x80000000u | (uint32_t)(closing->frame & 0xFFFF);
+  s->job_pending_until = cycle + model.regs.guard_cycles;
+  s->job_frame_uncertain = 0;
   trace(s, cycle, "frame end %llu taken, count %u alloc %lld fullness %lld",
         (unsigned long long)s->frame, closing->count, (long long)closing->alloc,
         (long long)s->fullness);
-  if (closing->outstanding == 0) complete_frame(s, closing, closing->committed, 0);
+  if (closing->outstanding == 0) complete_frame(s, closing, closing->committed, 0, cycle);
 
   s->frame++;
   s->fe_taken = 1;

@@ -391,6 +391,75 @@ static void test_ledger_invariant(void) {
   end_case();
 }
 
+// REAL-VALUED TWIN
+static void put_history(level_state* lv, uint32_t bits_avg, uint32_t qp_avg, uint32_t mad_avg,
+                        uint32_t vod_avg) {
+  history_entry* h = &lv->history[lv->history_next];
+  h->bits_avg = bits_avg;
+  h->qp_avg = qp_avg;
+  h->mad_avg = mad_avg;
+  h->vod_avg = vod_avg;
+  lv->history_next = (lv->history_next + 1) % HISTORY_DEPTH;
+  if (lv->history_count < HISTORY_DEPTH) lv->history_count++;
+}
+
+static void test_twin(void) {
+  level_state lv;
+  twin_inputs in;
+  begin_case("twin");
+
+  // Q = 2, 4, 8 and 16 with MAD 16, VOD 64, sigma 2, xi1 64 and xi2 8 give
+  // 8 + 64 * sqrt(20 / Q) bits, stored to 1/16 bit. With one MAD and VOD only
+  // xi1 * sqrt(8 sigma + 4) is defined, so the fit keeps sigma at 1 and finds
+  // xi1 = 64 * sqrt(20 / 12) = 82.62.
+  memset(&lv, 0, sizeof(lv));
+  lv.twin_sigma = 1.0;
+  lv.twin_xi1 = 1.0;
+  lv.twin_xi2 = 0.0;
+  for (int i = 0; i < 4; i++) {
+    double q = pow(2.0, i + 1);
+    uint32_t bits = (uint32_t)floor(16.0 * (8.0 + 64.0 * sqrt(20.0 / q)) + 0.5);
+    put_history(&lv, bits, (uint32_t)(16 * (10 + 6 * i)), 256, 1024);
+  }
+  twin_fit(&lv);
+  expect("twin xi1 times 10", (long long)floor(lv.twin_xi1 * 10 + 0.5), 826);
+  expect("twin sigma times 1000", (long long)floor(lv.twin_sigma * 1000 + 0.5), 1000);
+  expect("twin xi2 times 10", (long long)floor(lv.twin_xi2 * 10 + 0.5), 80);
+
+  // Identical entries leave the parameters as they were.
+  memset(&lv, 0, sizeof(lv));
+  lv.twin_sigma = 1.5;
+  lv.twin_xi1 = 100.0;
+  lv.twin_xi2 = 3.0;
+  for (int i = 0; i < 5; i++) put_history(&lv, 1600, 480, 256, 1024);
+  twin_fit(&lv);
+  expect("twin sigma kept", (long long)(lv.twin_sigma * 1000), 1500);
+  expect("twin xi1 kept", (long long)(lv.twin_xi1 * 1000), 100000);
+
+  // One block of a fresh frame: NM = 2 * 4 + 2 = 10, B = 9600 / 96 = 100,
+  // Q = 10 * 64^2 / (100 - 8)^2 = 4.839, QP = round(6 * 2.275 + 4) = 18,
+  // then clamped up to frame_qp - 2 = 28.
+  memset(&in, 0, sizeof(in));
+  in.target = 9600;
+  in.sigma = 2.0;
+  in.xi1 = 64.0;
+  in.xi2 = 8.0;
+  in.blocks = 96;
+  in.block_cap = 4;
+  in.mad = 64;
+  in.vod = 256;
+  in.frame_qp = 30;
+  in.qp_max = 51;
+  in.buf_high = 1e9;
+  in.buf_low = -1e9;
+  expect("twin QP", twin_qp(&in), 28);
+  in.frame_qp = 18;
+  expect("twin QP unclamped", twin_qp(&in), 18);
+  in.xi2 = 100;
+  expect("twin QP at xi2", twin_qp(&in), 20);
+  end_case();
+}
+
 int main(void) {
   test_tables();
   test_ratio();
@@ -398,6 +467,7 @@ int main(void) {
   test_stream_flow();
   test_same_cycle();
   test_ledger_invariant();
+  test_twin();
   printf("%d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed ? 1 : 0;
 }
