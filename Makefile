@@ -47,7 +47,7 @@ MODEL_CFLAGS := -O2 -fPIC
 include tools/tools.mk
 
 .PHONY: help lint lint-verilator lint-slang test test-unit test-top test-verilator \
-  test-verilator-unit test-verilator-top elab synth clean
+  test-verilator-unit test-verilator-top elab synth mutants clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
@@ -58,6 +58,7 @@ help:
 	@echo "make synth           synthesis of $(TOP) at the ASAP7 slow corner"
 	@echo "make synth UNIT=m    synthesis of one module alone, with the same SDC"
 	@echo "                     (SYNTH_PARAMS='NAME=VALUE ...' sets its parameters)"
+	@echo "make mutants         every fault of dv/mutants/mutants.tsv on a copy of the RTL"
 	@echo "Logs and reports go to $(BUILD_DIR)/. JOBS=$(JOBS) tests run at once."
 
 # LINT
@@ -127,6 +128,20 @@ synth:
 	mkdir -p $(BUILD_DIR)/synth/$(UNIT)
 	$(call synth_run,$(RTL_LIST),$(UNIT),$(BUILD_DIR)/synth/$(UNIT)) 2>&1 \
 	  | tee $(BUILD_DIR)/synth/$(UNIT)/synth.log; exit $${PIPESTATUS[0]}
+
+# MUTATION
+# Each row of the table is applied to its own copy under build/mutants/.
+MUTANT_JOBS ?= 2
+MUTANT_TIMEOUT ?= 600
+mutant_suite = --suite $(1) "$(call sim_build,$(2),$(3),$(4))" "$(call sim_run,$(2),$(3),$(4))"
+
+mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --plusarg-option "+random_start=$(SIM_RANDOM_START)" \
+	  $(call mutant_suite,top,$(TB_LIST),$(TB_TOP),$(model_sources)) \
+	  $(call mutant_suite,blk,dv/unit/blk/blk.f,mrc_blk_tb,) \
+	  $(call mutant_suite,sqrt,dv/unit/sqrt/sqrt.f,mrc_sqrt_tb,) \
+	  $(call mutant_suite,div,dv/unit/div/div.f,mrc_div_tb,)
 
 clean:
 	rm -rf $(BUILD_DIR)

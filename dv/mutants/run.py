@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import pathlib
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+
+from draw import read_table  # noqa: E402
+from run_tests import judge, read_test_list  # noqa: E402
+
+# Unit testbenches a row may name as unit/NAME, each run with seed 1.
+UNIT_SEED = 1
+
+# Results that pass the run. A survivor passes only with a waiver or a proof
+# recorded in the result column of the table.
+ACCEPTED_SURVIVOR_NOTES = ("waived", "equivalent")
+
+
+class RowError(Exception):
+    pass
+
+
+def locate(row):
+    """Line index of the row's old text, at its line number or moved elsewhere."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        raise RowError(f"{row['file']} is gone")
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return lines, number - 1
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(matches) == 1:
+        return lines, matches[0]
+    if not matches:
+        raise RowError(f"line gone: {row['old']}")
+    raise RowError(f"old text is on {len(matches)} lines of {row['file']}")
+
+
+def prepare(row, work):
+    """Copy rtl/ and dv/ into the mutant's folder and patch the copy."""
+    lines, index = locate(row)
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, work / folder,
+                        ignore=shutil.ignore_patterns("__pycache__", ".poppy-*"))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    ending = "\n" if lines[index].endswith("\n") else ""
+    lines[index] = indent + row["new"] + ending
+    (work / row["file"]).write_text("".join(lines))
+    return index + 1
+
+
+def fill(template, test, seed, plusargs, options):
+    words = []
+    for word in shlex.split(template.replace("{test}", test).replace("{seed}", str(seed))):
+        words.extend(plusargs if word == "{plusargs}" else [word])
+    for plusarg, extra in options.items():
+        if plusarg in plusargs:
+            words.extend(shlex.split(extra.replace("{seed}", str(seed))))
+    return words
+
+
+def resolve(test, suites, top_tests):
+    """Suite, test name, seed and plusargs of a test column entry."""
+    if test.startswith("unit/"):
+        name = test.split("/", 1)[1]
+        if name not in suites:
+            raise RowError(f"no unit testbench {name}")
+        return name, name, UNIT_SEED, []
+    if test not in top_tests:
+        raise RowError(f"test {test} is not in the test list")
+    seed, plusargs = top_tests[test]
+    return "top", test, seed, plusargs
+
+
+def execute(label, work, suite, test, seed, plusargs, suites, options, timeout):
+    """Build and run one test in a prepared copy. Returns (outcome, detail, seconds)."""
+    build, run = suites[suite]
+    start = time.monotonic()
+    log = work / "mutant.log"
+    result = subprocess.run(build, shell=True, cwd=work, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, check=False)
+    text = f"$ {build}\n" + result.stdout.decode(errors="replace")
+    if result.returncode != 0:
+        log.write_text(text)
+        return "no-build", f"build exited {result.returncode}", time.monotonic() - start
+    words = fill(run, test, seed, plusargs, options)
+    try:
+        result = subprocess.run(words, cwd=work, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=timeout, check=False)
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace")
+        log.write_text(text + "$ " + shlex.join(words) + "\n" + output)
+        return "timeout", f"no verdict after {timeout} s", time.monotonic() - start
+    output = result.stdout.decode(errors="replace")
+    log.write_text(text + "$ " + shlex.join(words) + "\n" + output)
+    failure = judge(output, result.returncode)
+    seconds = time.monotonic() - start
+    if failure is None:
+        return "survived", "test passed", seconds
+    # Only the testbench's own verdict counts as a kill. A simulator that dies
+    # without one is reported, and the row has to be looked at.
+    if "TEST FAILED" in output or failure.startswith("log:"):
+        return "killed", failure, seconds
+    return "crashed", failure, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every row of the mutant table.")
+    parser.add_argument("--table", type=pathlib.Path, default=ROOT / "dv/mutants/mutants.tsv")
+    parser.add_argument("--list", type=pathlib.Path, default=ROOT / "dv/tests/list")
+    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build/mutants")
+    parser.add_argument("--suite", action="append", default=[], nargs=3,
+                        metavar=("NAME", "BUILD", "RUN"),
+                        help="a testbench: build command and run template")
+    parser.add_argument("--plusarg-option", action="append", default=[],
+                        metavar="PLUSARG=OPTIONS")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per simulation")
+    parser.add_argument("--only", nargs="*", help="row ids to run")
+    args = parser.parse_args()
+
+    suites = {name: (build, run) for name, build, run in args.suite}
+    options = dict(item.partition("=")[::2] for item in args.plusarg_option)
+    top_tests = {name: (seed, plusargs) for name, seed, plusargs in read_test_list(args.list)}
+    rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
+    if not rows:
+        print("mutants: FAIL: no rows to run")
+        return 1
+
+    # Every test the table names must pass on an unchanged copy first, or a
+    # failure under a mutant would prove nothing.
+    plans = {}
+    problems = {}
+    for row in rows:
+        test = row["added_test"] or row["test"]
+        try:
+            if not test:
+                raise RowError("no test named")
+            plans[row["id"]] = resolve(test, suites, top_tests)
+        except RowError as error:
+            problems[row["id"]] = str(error)
+
+    baseline = ROOT / args.work / "baseline"
+    if baseline.exists():
+        shutil.rmtree(baseline)
+    baseline.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, baseline / folder,
+                        ignore=shutil.ignore_patterns("__pycache__", ".poppy-*"))
+
+    failed = 0
+    needed = sorted(set(plans.values()), key=str)
+    for suite, test, seed, plusargs in needed:
+        outcome, detail, seconds = execute("baseline", baseline, suite, test, seed, plusargs,
+                                           suites, options, args.timeout)
+        (baseline / "mutant.log").rename(baseline / f"{suite}.{test}.log")
+        verdict = "PASS" if outcome == "survived" else "FAIL"
+        print(f"{verdict:9} baseline {suite}/{test} seed {seed} {seconds:7.1f} s"
+              + ("" if verdict == "PASS" else f"  {outcome}: {detail}"))
+        if verdict == "FAIL":
+            failed += 1
+    if failed:
+        print("mutants: FAIL: a test fails on the unchanged design, no mutant was run")
+        return 1
+
+    def one(row):
+        if row["id"] in problems:
+            return row, "not run", problems[row["id"]], 0.0
+        work = ROOT / args.work / row["id"]
+        try:
+            prepare(row, work)
+        except RowError as error:
+            return row, "line gone", str(error), 0.0
+        suite, test, seed, plusargs = plans[row["id"]]
+        outcome, detail, seconds = execute(row["id"], work, suite, test, seed, plusargs,
+                                           suites, options, args.timeout)
+        if outcome == "killed":
+            shutil.rmtree(work / "build", ignore_errors=True)
+        return row, outcome, detail, seconds
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, outcome, detail, seconds in pool.map(one, rows):
+            results.append((row, outcome, detail, seconds))
+
+    # REPORT
+    summary = {}
+    report = []
+    for row, outcome, detail, seconds in results:
+        test = row["added_test"] or row["test"]
+        note = row["result"]
+        accepted = outcome == "killed" or (
+            outcome == "survived" and note.startswith(ACCEPTED_SURVIVOR_NOTES))
+        summary[outcome] = summary.get(outcome, 0) + 1
+        verdict = "PASS" if accepted else "FAIL"
+        if not accepted:
+            failed += 1
+        line = (f"{verdict:5} {row['id']} {row['class']:7} {row['file']}:{row['line']} "
+                f"{row['operator']:12} {test:20} {outcome:9} {seconds:6.1f} s  {detail[:90]}")
+        if outcome == "survived" and accepted:
+            line += f"  ({note})"
+        print(line)
+        report.append("\t".join([row["id"], outcome, test, f"{seconds:.1f}", detail]))
+    (ROOT / args.work / "results.tsv").write_text(
+        "id\toutcome\ttest\tseconds\tdetail\n" + "\n".join(report) + "\n")
+    counts = ", ".join(f"{count} {name}" for name, count in sorted(summary.items()))
+    print(f"mutants: {len(results)} rows: {counts}; {failed} not accepted")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
