@@ -61,6 +61,12 @@ foreach parameter $parameters {
 set_design_rules -same_polarity
 read_rtl {*}$read_options {*}$sources
 read_sdc [dict get $option sdc]
+
+# Aim at 90% of the period. The report below times with an ideal clock and
+# fan-out wires, which came out some 250 ps later than gatesyn's own layout
+# estimate on this design, so at the full period it built 32-bit sums as
+# ripple chains that the report then showed missing the clock.
+set_layout_estimate -figures {aim 0.9}
 synthesize
 
 # REPORTS
