@@ -341,6 +341,7 @@ module mrc_fit
       job_q.stream <= STREAM_W'(pick_stream_q);
       job_q.frame  <= job_frame_q[pick_stream_q];
       job_q.gen    <= job_gen_q[pick_stream_q];
+      job_q.bits   <= '0;
     end
   end
 
@@ -558,7 +559,8 @@ module mrc_fit
 
   always_ff @(posedge clk) begin
     if (handoff_load) begin
-      fit_alloc_job_q <= job_q;
+      fit_alloc_job_q      <= job_q;
+      fit_alloc_job_q.bits <= (job_q.kind == JOB_FRAME) ? frame_bits_q : '0;
     end
   end
 

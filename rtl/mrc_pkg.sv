@@ -310,6 +310,7 @@ package mrc_pkg;
     logic [STREAM_W-1:0] stream;
     logic [FRAME_W-1:0] frame;  // frame that ended
     logic [GEN_W-1:0] gen;
+    logic signed [FBITS_W-1:0] bits;  // the frame's bits, exact or estimated
   } mrc_job_t;
 
   // closing-slot totals from mrc_ledger to mrc_fit

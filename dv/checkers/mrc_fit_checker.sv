@@ -138,7 +138,9 @@ module mrc_fit_checker
 
   a_handoff_descriptor :
   assert property (@(posedge clk) disable iff (!armed_q)
-      handoff |-> fit_alloc_job == expected_q[fit_alloc_job.stream])
+      handoff |-> fit_alloc_job.kind == expected_q[fit_alloc_job.stream].kind &&
+      fit_alloc_job.frame == expected_q[fit_alloc_job.stream].frame &&
+      fit_alloc_job.gen == expected_q[fit_alloc_job.stream].gen)
   else
     $error(
         "mrc_fit_checker: job of stream %0d handed off with a wrong frame, gen or kind",
