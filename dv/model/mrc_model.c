@@ -82,12 +82,6 @@ static uint32_t reading_resolution_class(uint32_t res_class) {
   return res_class > 2 ? 2 : res_class;
 }
 
-// Position in the HGOP counts frames from the stream start, with the G in
-// force for the frame's record.
-static uint32_t reading_position(uint64_t frame, uint32_t gop_log2) {
-  return (uint32_t)(frame & ((1ull << gop_log2) - 1));
-}
-
 // The 32-bit target and watermarks are two's complement in the record.
 static int64_t reading_signed_word(uint32_t word) { return (int64_t)(int32_t)word; }
 
@@ -153,9 +147,21 @@ typedef struct {
   uint64_t cprev;
   double cprev_real;
   double twin_sigma, twin_xi1, twin_xi2;
+  uint32_t fits, mad_pred, vod_pred, qp_last;
   history_entry history[HISTORY_DEPTH];
   int history_count, history_next;
 } level_state;
+
+typedef struct {
+  int64_t period;                     // P
+  int64_t remaining[NUM_LEVELS];      // Rem
+  uint32_t left[NUM_LEVELS];
+  int64_t javg[NUM_LEVELS];           // s7.8
+  int seeded[NUM_LEVELS];
+  int64_t pending_target[2];          // Tpend
+  uint32_t hgops_begun;
+  uint64_t anchor;
+} budget_state;
 
 typedef struct {
   uint32_t value, known, volatile_bits;
@@ -177,6 +183,7 @@ typedef struct {
   long long last_fe;
   frame_record records[RECORD_SLOTS];
   level_state levels[NUM_LEVELS];
+  budget_state budget;
   ledger_frame frames[FRAME_SLOTS];
   int64_t fullness, inflight;
   uint32_t ledger_bits_per_frame, ledger_buf_size;
@@ -187,7 +194,8 @@ typedef struct {
   long long error_set_cycle[ERR_COUNT];
   int commit_pending, commit_carried, commit_limits_done, commit_rate_done;
   long long commit_write_cycle, commit_unknown_until;
-  uint64_t commit_frame;
+  uint64_t commit_frame, commit_clear_frame;
+  int commit_clear_known;
   stream_config commit_cfg;
   uint32_t job_frame_word;
   long long job_pending_until;
@@ -336,8 +344,14 @@ static uint32_t level_of_position(uint32_t gop_log2, uint32_t position) {
   }
 }
 
-static uint32_t level_of_frame(const stream_config* cfg, uint64_t frame) {
-  return level_of_position(cfg->gop_log2, reading_position(frame, cfg->gop_log2));
+// Positions count from the anchor, the stream start or the first frame of a
+// committed structure.
+static uint32_t frame_position(const stream_state* s, uint64_t frame) {
+  return (uint32_t)((frame - s->budget.anchor) & ((1ull << s->cfg.gop_log2) - 1));
+}
+
+static uint32_t frame_hgop(const stream_state* s, uint64_t frame) {
+  return (uint32_t)(((frame - s->budget.anchor) >> s->cfg.gop_log2) % s->cfg.hgops);
 }
 
 // WATCHED WORDS
@@ -577,32 +591,10 @@ static uint32_t initial_frame_qp(const stream_config* cfg, uint32_t level) {
   return (uint32_t)clamp64(frame_qp, cfg->qp_min, cfg->qp_max);
 }
 
-static void prepare_record(stream_state* s, uint64_t frame) {
-  frame_record* rec = &s->records[frame % RECORD_SLOTS];
-  uint32_t level = level_of_frame(&s->cfg, frame);
-  const level_state* lv = &s->levels[level];
-  memset(rec, 0, sizeof(*rec));
-  rec->valid = 1;
-  rec->frame = frame;
-  rec->level = level;
-  rec->target = reading_signed_word(s->cfg.bits_per_frame);
-  rec->blocks = s->cfg.blocks;
-  rec->frame_qp = initial_frame_qp(&s->cfg, level);
-  rec->qp_min = s->cfg.qp_min;
-  rec->qp_max = s->cfg.qp_max;
-  rec->sigma = lv->sigma;
-  rec->xi2 = lv->xi2;
-  rec->log2_xi1 = lv->log2_xi1;
-  rec->cprev_valid = lv->cprev_valid;
-  rec->cprev = lv->cprev;
-  rec->cprev_real = lv->cprev_real;
-  rec->twin_sigma = lv->twin_sigma;
-  rec->twin_xi1 = lv->twin_xi1;
-  rec->twin_xi2 = lv->twin_xi2;
-  rec->buf_high = reading_signed_word(s->cfg.buf_high);
-  rec->buf_low = reading_signed_word(s->cfg.buf_low);
-  rec->buf_step = s->cfg.buf_step;
-}
+static void prepare_record(stream_state* s, uint64_t record, long long cycle);
+static void fit_level(stream_state* s, level_state* lv, const ledger_frame* lf,
+                      long long cycle);
+static void alloc_charge(stream_state* s, uint64_t frame, int64_t bits);
 
 static void write_history(stream_state* s, ledger_frame* lf, int64_t bits, int timed_out) {
   if (lf->count == 0) return;
@@ -631,7 +623,7 @@ static ledger_frame* open_frame(stream_state* s, uint64_t frame) {
       memset(lf, 0, sizeof(*lf));
       lf->used = 1;
       lf->frame = frame;
-      lf->level = rec ? rec->level : level_of_frame(&s->cfg, frame);
+      lf->level = rec ? rec->level : level_of_position(s->cfg.gop_log2, frame_position(s, frame));
       return lf;
     }
   }
@@ -665,6 +657,7 @@ static void start_stream(stream_state* s, long long cycle) {
   s->ledger_update_pending = 0;
   memset(s->frames, 0, sizeof(s->frames));
 
+  memset(&s->budget, 0, sizeof(s->budget));
   for (int l = 0; l < NUM_LEVELS; l++) {
     level_state* lv = &s->levels[l];
     memset(lv, 0, sizeof(*lv));
@@ -676,12 +669,11 @@ static void start_stream(stream_state* s, long long cycle) {
     lv->twin_xi2 = (double)lv->xi2 / 16.0;
   }
 
-  memset(s->records, 0, sizeof(s->records));
-  prepare_record(s, 0);
-  prepare_record(s, 1);
-
   s->commit_pending = 0;
   s->commit_carried = 0;
+  memset(s->records, 0, sizeof(s->records));
+  prepare_record(s, 0, cycle);
+  prepare_record(s, 1, cycle);
 
   trace(s, cycle, "STARTING port %u N %u G %u bpf %u init %u", s->cfg.port, s->cfg.blocks,
         1u << s->cfg.gop_log2, s->cfg.bits_per_frame, s->cfg.buf_init);
@@ -695,6 +687,8 @@ static void enter_flush(stream_state* s, long long cycle) {
   s->generation++;
   memset(s->frames, 0, sizeof(s->frames));
   s->inflight = 0;
+  s->commit_pending = 0;
+  s->commit_carried = 0;
   if (cycle <= s->job_pending_until) s->job_frame_uncertain = 1;
   trace(s, cycle, "FLUSHING generation %llu", (unsigned long long)s->generation);
   refresh(s, cycle);
@@ -807,34 +801,39 @@ static void apply_rate(stream_state* s, uint64_t frame) {
   s->ledger_update_frame = frame;
   s->ledger_next_bits_per_frame = s->commit_cfg.bits_per_frame;
   s->ledger_next_buf_size = s->commit_cfg.buf_size;
+  s->budget.anchor = frame;
+  s->budget.hgops_begun = 0;
+  memset(s->budget.seeded, 0, sizeof(s->budget.seeded));
   s->commit_rate_done = 1;
 }
 
-static void apply_commit(stream_state* s, uint64_t frame, long long cycle) {
-  if (!s->commit_pending || !s->commit_carried || frame < s->commit_frame + 2) return;
-  uint64_t hgop = 1ull << s->cfg.gop_log2;
-  uint64_t period = hgop * s->cfg.hgops;
-  if (!s->commit_limits_done && frame % hgop == 0) apply_limits(s);
-  if (!s->commit_rate_done && frame % period == 0) apply_rate(s, frame);
-  if (s->commit_limits_done && s->commit_rate_done) {
-    s->commit_pending = 0;
-    s->commit_unknown_until = cycle + model.regs.guard_cycles;
-    trace(s, cycle, "commit applied from frame %llu", (unsigned long long)frame);
+// Both boundaries are found with the structure in force before either group
+// is applied.
+static void alloc_step1_commit(stream_state* s, uint64_t record, long long cycle) {
+  if (!s->commit_pending || !s->commit_carried || record < s->commit_frame + 2) return;
+  int begins_hgop = frame_position(s, record) == 0;
+  int begins_period = begins_hgop && frame_hgop(s, record) == 0;
+  if (!s->commit_limits_done && begins_hgop) apply_limits(s);
+  if (!s->commit_rate_done && begins_period) apply_rate(s, record);
+  if (s->commit_limits_done && s->commit_rate_done && !s->commit_clear_known) {
+    s->commit_clear_known = 1;
+    s->commit_clear_frame = record - 1;
+    trace(s, cycle, "commit applied from record %llu", (unsigned long long)record);
   }
 }
 
 // FRAME END AND JOBS
 static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long cycle) {
   level_state* lv = &s->levels[lf->level];
-  (void)bits;
   if (lf->count > 0) {
     lv->cprev = lf->sum_c / lf->count;
     lv->cprev_real = lf->sum_c_real / lf->count;
     lv->cprev_valid = 1;
+    fit_level(s, lv, lf, cycle);
     twin_fit(lv);
   }
-  apply_commit(s, lf->frame + 2, lf->end_cycle);
-  prepare_record(s, lf->frame + 2);
+  alloc_charge(s, lf->frame, bits);
+  prepare_record(s, lf->frame + 2, cycle);
   trace(s, cycle, "job %llu done", (unsigned long long)lf->frame);
 }
 
@@ -862,6 +861,12 @@ static void take_frame_end(stream_state* s, long long cycle) {
     s->commit_carried = 1;
     s->commit_frame = s->frame;
     s->commit_cfg = decode_shadow(s->shadow);
+  }
+
+  if (s->commit_pending && s->commit_clear_known && s->frame == s->commit_clear_frame) {
+    s->commit_pending = 0;
+    s->commit_unknown_until = cycle + model.regs.guard_cycles;
+    trace(s, cycle, "commit retires with job %llu", (unsigned long long)s->frame);
   }
 
   closing->closed = 1;
@@ -1059,6 +1064,324 @@ static void step10_update(stream_state* s, ledger_frame* lf, const block_result*
   lf->sum_p0 += out->p0;
   lf->sum_qp += (uint64_t)out->qp;
   lf->count++;
+}
+
+// MODEL FIT
+enum { FIT_OK, FIT_SINGULAR, FIT_NON_PHYSICAL };
+
+#define FIT_BOUND (1LL << 44)
+
+typedef struct {
+  int64_t s, a, b;
+} fit_entry;
+
+typedef struct {
+  int64_t det, num, xi2;
+  ratio_value xi1;
+} linear_fit;
+
+static int64_t floor_div(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  return (a % b != 0 && (a < 0) != (b < 0)) ? q - 1 : q;
+}
+
+static int64_t sign_of(int64_t x) { return x > 0 ? 1 : (x < 0 ? -1 : 0); }
+
+// min(x * 2^k, bound) for x >= 0, with the bound taken on the exact value.
+static int64_t scale_bounded(int64_t x, int k, int64_t bound) {
+  if (k < 0) return min64(shift_right_floor(x, -k), bound);
+  if (x == 0) return 0;
+  if (k >= 62 || x > (bound >> k)) return bound;
+  return min64(x << k, bound);
+}
+
+static const history_entry* history_at(const level_state* lv, int i, int n) {
+  return &lv->history[(lv->history_next - n + i + 2 * HISTORY_DEPTH) % HISTORY_DEPTH];
+}
+
+static int fit_entries(const level_state* lv, fit_entry entries[]) {
+  int n = lv->history_count;
+  for (int i = 0; i < n; i++) {
+    const history_entry* h = history_at(lv, i, n);
+    int64_t sv = (int64_t)isqrt64((uint64_t)h->vod_avg << 8);
+    int64_t sm = (int64_t)isqrt64((uint64_t)h->mad_avg << 8);
+    int64_t t = 64 - (int64_t)h->qp_avg;
+    int64_t e = floor_div(t, 96);
+    int64_t r = t - 96 * e;
+    int64_t m = (8 * r) / 3;
+    int64_t exp2 = model.exp2_tab[m];
+    entries[i].s = h->bits_avg;
+    entries[i].a = (sv * exp2) >> (5 - e);
+    entries[i].b = (sm * exp2) >> (5 - e);
+  }
+  return n;
+}
+
+static int64_t fit_regressor(const fit_entry* entry, uint32_t sigma) {
+  int64_t w = (((int64_t)sigma * entry->a) >> 12) + entry->b;
+  return (int64_t)isqrt64((uint64_t)w << 8);
+}
+
+static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, linear_fit* out) {
+  int64_t sz = 0, ss = 0, szz = 0, szs = 0;
+  for (int i = 0; i < n; i++) {
+    int64_t z = fit_regressor(&entries[i], sigma);
+    sz += z;
+    ss += entries[i].s;
+    szz += z * z;
+    szs += z * entries[i].s;
+  }
+  out->det = n * szz - sz * sz;
+  out->num = n * szs - sz * ss;
+  if (out->det <= ((n * szz) >> 10)) return FIT_SINGULAR;
+  if (out->num <= 0) return FIT_NON_PHYSICAL;
+  out->xi1 = step6_ratio(out->num, out->det);
+  int64_t p = scale_bounded(out->xi1.q * sz, -out->xi1.s, FIT_BOUND);
+  out->xi2 = clamp64(floor_div(ss - p, n), -(1LL << 23), (1LL << 23) - 1);
+  return FIT_OK;
+}
+
+static int fit_sigma_step(const fit_entry entries[], int n, const linear_fit* first,
+                          uint32_t g0, uint32_t* g1) {
+  ratio_value inverse = step6_ratio(first->det, first->num);
+  int64_t sn = 0, sd = 0;
+  for (int i = 0; i < n; i++) {
+    int64_t d = entries[i].s - first->xi2;
+    int64_t magnitude = d < 0 ? -d : d;
+    int64_t u = sign_of(d) * scale_bounded(magnitude * inverse.q, -inverse.s, (1LL << 20) - 1);
+    int64_t t = (u * u) >> 8;
+    sn += (t - entries[i].b) * entries[i].a;
+    sd += entries[i].a * entries[i].a;
+  }
+  if (sd == 0) {
+    *g1 = g0;
+    return FIT_OK;
+  }
+  if (sn <= 0) return FIT_NON_PHYSICAL;
+  ratio_value sigma = step6_ratio(sn, sd);
+  *g1 = (uint32_t)scale_bounded(sigma.q, 12 - sigma.s, 65535);
+  return *g1 == 0 ? FIT_NON_PHYSICAL : FIT_OK;
+}
+
+static int fit_model(level_state* lv) {
+  fit_entry entries[HISTORY_DEPTH];
+  linear_fit first, last;
+  uint32_t g0 = lv->sigma, g1 = 0;
+  int n = fit_entries(lv, entries);
+  int result;
+
+  if (n < 2) return FIT_SINGULAR;
+  result = fit_linear_step(entries, n, g0, &first);
+  if (result == FIT_OK) result = fit_sigma_step(entries, n, &first, g0, &g1);
+  if (result == FIT_OK) result = fit_linear_step(entries, n, g1, &last);
+  if (result != FIT_OK) return result;
+
+  lv->sigma = g1;
+  lv->xi2 = last.xi2;
+  lv->log2_xi1 = clamp64(log2_fixed((uint64_t)last.xi1.q) - 4096 * (int64_t)last.xi1.s + 8 * 4096,
+                         -(1LL << 19), (1LL << 19) - 1);
+  if (lv->fits < 31) lv->fits++;
+  return FIT_OK;
+}
+
+static int64_t fit_predictor(const level_state* lv, int statistic, int64_t max) {
+  int n = lv->history_count;
+  int64_t x[HISTORY_DEPTH] = {0};
+  if (n == 0) return 0;
+  for (int i = 0; i < n; i++) {
+    const history_entry* h = history_at(lv, i, n);
+    x[i] = statistic ? h->vod_avg : h->mad_avg;
+  }
+  int64_t last = x[n - 1];
+  int64_t prediction = last;
+  if (n >= 3) {
+    int64_t p = n - 1, sx = 0, sy = 0, sxx = 0, sxy = 0;
+    for (int i = 0; i < p; i++) {
+      sx += x[i];
+      sy += x[i + 1];
+      sxx += x[i] * x[i];
+      sxy += x[i] * x[i + 1];
+    }
+    int64_t dp = p * sxx - sx * sx;
+    int64_t np = p * sxy - sx * sy;
+    if (dp > ((p * sxx) >> 10)) {
+      int64_t g = p * last - sx;
+      int64_t k = 0;
+      if (np != 0 && g != 0) {
+        ratio_value slope = step6_ratio(np < 0 ? -np : np, dp);
+        int64_t magnitude = g < 0 ? -g : g;
+        k = sign_of(np) * sign_of(g) * scale_bounded(slope.q * magnitude, -slope.s, FIT_BOUND);
+      }
+      prediction = floor_div(sy + k, p);
+    }
+  }
+  return clamp64(prediction, 0, max);
+}
+
+static void fit_level(stream_state* s, level_state* lv, const ledger_frame* lf,
+                      long long cycle) {
+  int result = fit_model(lv);
+  lv->mad_pred = (uint32_t)fit_predictor(lv, 0, (1LL << 16) - 1);
+  lv->vod_pred = (uint32_t)fit_predictor(lv, 1, (1LL << 24) - 1);
+  lv->qp_last = lv->history[(lv->history_next + HISTORY_DEPTH - 1) % HISTORY_DEPTH].qp_avg;
+  trace(s, cycle, "fit level %u frame %llu: %s sigma %u xi2 %lld log2_xi1 %lld mad %u vod %u",
+        lf->level, (unsigned long long)lf->frame,
+        result == FIT_OK ? "fitted" : (result == FIT_SINGULAR ? "singular" : "non-physical"),
+        lv->sigma, (long long)lv->xi2, (long long)lv->log2_xi1, lv->mad_pred, lv->vod_pred);
+}
+
+// BUDGET ALLOCATION
+static uint32_t frames_of_level(uint32_t gop_log2, uint32_t level) {
+  if (level == 0) return 1;
+  return level <= gop_log2 ? 1u << (level - 1) : 0;
+}
+
+static void alloc_charge(stream_state* s, uint64_t frame, int64_t bits) {
+  budget_state* b = &s->budget;
+  int64_t spent = (int64_t)(int32_t)(uint32_t)bits;
+  int64_t difference = b->pending_target[frame & 1] - spent;
+  uint32_t position = frame_position(s, frame + 2);
+  b->period += difference;
+  if (position >= 2) b->remaining[level_of_position(s->cfg.gop_log2, position - 2)] += difference;
+}
+
+static void alloc_step2_intra_period(stream_state* s) {
+  budget_state* b = &s->budget;
+  int64_t period = (int64_t)s->cfg.bits_per_frame * (1LL << s->cfg.gop_log2) * s->cfg.hgops;
+  b->period = clamp64(b->period, -period, period) + period;
+}
+
+static void alloc_step3_hgop(stream_state* s, uint32_t hgop) {
+  budget_state* b = &s->budget;
+  uint32_t top = s->cfg.gop_log2;
+  int64_t weight[NUM_LEVELS], share[NUM_LEVELS];
+  uint32_t codes[NUM_LEVELS] = {
+      hgop == 0 ? (s->cfg.weights_a & 0xFF) : ((s->cfg.weights_a >> 8) & 0xFF),
+      (s->cfg.weights_a >> 16) & 0xFF, (s->cfg.weights_a >> 24) & 0xFF,
+      s->cfg.weights_b & 0xFF, (s->cfg.weights_b >> 8) & 0xFF};
+
+  if (b->hgops_begun < 3) b->hgops_begun++;
+  int64_t left_over = b->period / (int64_t)(s->cfg.hgops - hgop);
+  for (uint32_t l = 0; l <= top; l++)
+    share[l] = (int64_t)(codes[l] < 1 ? 1 : codes[l]) * frames_of_level(top, l);
+  for (uint32_t l = 0; l < NUM_LEVELS; l++) {
+    if (l > top) {
+      b->remaining[l] = 0;
+      b->left[l] = 0;
+      continue;
+    }
+    int64_t total = 0;
+    for (uint32_t k = l; k <= top; k++) total += share[k];
+    weight[l] = share[l] * left_over / total;
+    b->remaining[l] = weight[l];
+    b->left[l] = frames_of_level(top, l);
+    left_over -= weight[l];
+  }
+}
+
+static int64_t alloc_step4_sensitivity(const level_state* lv, int64_t* numerator) {
+  int64_t sm = (int64_t)isqrt64((uint64_t)lv->mad_pred << 8);
+  int64_t sv = (int64_t)isqrt64((uint64_t)lv->vod_pred << 8);
+  int64_t np = (((int64_t)lv->sigma * sv) >> 12) + sm;
+  int64_t lq = shift_right_floor(((int64_t)lv->qp_last - 64) * 10923, 8);
+  int64_t half = shift_right_floor(lq - log2_fixed((uint64_t)max64(np, 1)) + 6 * 4096, 1);
+  *numerator = np;
+  return clamp64(shift_right_floor(half - lv->log2_xi1, 4), -(1LL << 15), (1LL << 15) - 1);
+}
+
+static int64_t alloc_step5_target(const budget_state* b, uint32_t level, int64_t sensitivity) {
+  int64_t remaining = b->remaining[level];
+  int64_t frames = b->left[level] < 1 ? 1 : b->left[level];
+  int64_t target;
+  if (remaining <= 0) {
+    target = 0;
+  } else if (b->hgops_begun <= 2 || !b->seeded[level]) {
+    target = remaining / frames;
+  } else {
+    int64_t d = clamp64(sensitivity - b->javg[level], -2048, 2047);
+    int64_t w = (int64_t)model.exp2_tab[d & 255] << (shift_right_floor(d, 8) + 8);
+    unsigned __int128 product = (unsigned __int128)remaining * (uint64_t)w;
+    target = (int64_t)(product / (uint64_t)(w + (frames - 1) * (1LL << 23)));
+  }
+  return min64(target, (1LL << 31) - 1);
+}
+
+static void alloc_step6_average(budget_state* b, uint32_t level, int64_t sensitivity) {
+  if (!b->seeded[level]) {
+    b->javg[level] = sensitivity;
+    b->seeded[level] = 1;
+  } else {
+    int shift = level == 0 ? 0 : (int)level - 1;
+    b->javg[level] += shift_right_floor(sensitivity - b->javg[level], shift);
+  }
+}
+
+static void alloc_step7_provisional_charge(budget_state* b, uint32_t level, uint64_t record,
+                                           int64_t target) {
+  b->period -= target;
+  b->remaining[level] -= target;
+  if (b->left[level] > 0) b->left[level]--;
+  b->pending_target[record & 1] = target;
+}
+
+static uint32_t alloc_step8_frame_qp(const stream_state* s, const level_state* lv, uint32_t level,
+                                     int64_t target, int64_t numerator) {
+  const stream_config* cfg = &s->cfg;
+  int64_t per_block = 16 * target / cfg->blocks;
+  if (per_block <= lv->xi2) return cfg->qp_max;
+  if (lv->fits == 0) return initial_frame_qp(cfg, level);
+  if (numerator == 0) return cfg->qp_min;
+  int64_t x = per_block - lv->xi2;
+  int64_t lq = log2_fixed((uint64_t)numerator) - 6 * 4096 -
+               2 * (log2_fixed((uint64_t)x) - 4 * 4096 - lv->log2_xi1);
+  int64_t q12 = 6 * lq + 4 * 4096;
+  int64_t qp = clamp64(shift_right_floor(q12 + 2048, 12), 0, 63);
+  return (uint32_t)clamp64(qp, cfg->qp_min, cfg->qp_max);
+}
+
+static void prepare_record(stream_state* s, uint64_t record, long long cycle) {
+  frame_record* rec = &s->records[record % RECORD_SLOTS];
+  budget_state* b = &s->budget;
+
+  alloc_step1_commit(s, record, cycle);
+  uint32_t position = frame_position(s, record);
+  uint32_t hgop = frame_hgop(s, record);
+  uint32_t level = level_of_position(s->cfg.gop_log2, position);
+  const level_state* lv = &s->levels[level];
+
+  if (position == 0 && hgop == 0) alloc_step2_intra_period(s);
+  if (position == 0) alloc_step3_hgop(s, hgop);
+  int64_t numerator;
+  int64_t sensitivity = alloc_step4_sensitivity(lv, &numerator);
+  int64_t target = alloc_step5_target(b, level, sensitivity);
+  alloc_step6_average(b, level, sensitivity);
+  alloc_step7_provisional_charge(b, level, record, target);
+
+  memset(rec, 0, sizeof(*rec));
+  rec->valid = 1;
+  rec->frame = record;
+  rec->level = level;
+  rec->target = target;
+  rec->blocks = s->cfg.blocks;
+  rec->frame_qp = alloc_step8_frame_qp(s, lv, level, target, numerator);
+  rec->qp_min = s->cfg.qp_min;
+  rec->qp_max = s->cfg.qp_max;
+  rec->sigma = lv->sigma;
+  rec->xi2 = lv->xi2;
+  rec->log2_xi1 = lv->log2_xi1;
+  rec->cprev_valid = lv->cprev_valid;
+  rec->cprev = lv->cprev;
+  rec->cprev_real = lv->cprev_real;
+  rec->twin_sigma = lv->twin_sigma;
+  rec->twin_xi1 = lv->twin_xi1;
+  rec->twin_xi2 = lv->twin_xi2;
+  rec->buf_high = reading_signed_word(s->cfg.buf_high);
+  rec->buf_low = reading_signed_word(s->cfg.buf_low);
+  rec->buf_step = s->cfg.buf_step;
+  trace(s, cycle, "record %llu level %u T %lld frame_qp %u J %lld P %lld Rem %lld left %u",
+        (unsigned long long)record, level, (long long)target, rec->frame_qp,
+        (long long)sensitivity, (long long)b->period, (long long)b->remaining[level],
+        b->left[level]);
 }
 
 // REAL-VALUED TWIN
@@ -1426,11 +1749,13 @@ static void ctrl_write(stream_state* s, uint32_t data, int strb, long long cycle
 
   s->ctrl_enable = (uint32_t)enable;
   trace(s, cycle, "ctrl enable %d flush %d commit %d", enable, flush, commit);
-  if (commit && !s->commit_pending) {
+  if (commit && !s->commit_pending &&
+      (s->state == STATE_STARTING || s->state == STATE_ACTIVE)) {
     s->commit_pending = 1;
     s->commit_carried = 0;
     s->commit_limits_done = 0;
     s->commit_rate_done = 0;
+    s->commit_clear_known = 0;
     s->commit_write_cycle = cycle;
   }
   switch (s->state) {

@@ -200,10 +200,11 @@ static void test_stream_flow(void) {
   expect("allocation of request 4", model.requests[id[4]].alloc, 476);
   expect("twin QP of request 0", mrcm_twin_qp(id[0]), 29);
 
-  // buffer clamp to frame_qp + 3 and the xi2 limit to qp_max, then frame_qp + 2
+  // buffer clamp to frame_qp + 3, and a frame target of 1920 per block at
+  // xi2 = 2048 (s19.4), which puts frame_qp and the block at qp_max
   id[5] = request(205, 2, 4, 0, 0, 400, 1600, 128, 33, STATUS_OK);
   mrcm_response(2, id[5], 0x001);
-  request(207, 3, 5, 0, 0, 400, 1600, 128, 32, STATUS_OK);
+  request(207, 3, 5, 0, 0, 400, 1600, 128, 45, STATUS_OK);
 
   expect_read(215, stream_addr(3, 0x60), 952, 0xFFFFFFFFu);
   expect_read(217, stream_addr(3, 0x64), 200, 0xFFFFFFFFu);
@@ -460,6 +461,200 @@ static void test_twin(void) {
   end_case();
 }
 
+// MODEL FIT
+// Entries are {bits_avg, qp_avg, mad_avg, vod_avg}. The expected values were
+// worked through the steps of the specification with a calculator.
+static void fit_case(const char* name, const uint32_t rows[][4], int count, uint32_t sigma,
+                     int64_t xi2, int64_t log2_xi1, uint32_t fits, uint32_t mad_pred,
+                     uint32_t vod_pred) {
+  stream_state* s = &model.streams[0];
+  level_state* lv = &s->levels[0];
+  ledger_frame lf;
+  char what[64];
+  memset(lv, 0, sizeof(*lv));
+  memset(&lf, 0, sizeof(lf));
+  lv->sigma = 4096;
+  lv->xi2 = 0;
+  lv->log2_xi1 = 0x7000;
+  for (int i = 0; i < count; i++) put_history(lv, rows[i][0], rows[i][1], rows[i][2], rows[i][3]);
+  fit_level(s, lv, &lf, 0);
+  snprintf(what, sizeof(what), "%s sigma", name);
+  expect(what, lv->sigma, sigma);
+  snprintf(what, sizeof(what), "%s xi2", name);
+  expect(what, lv->xi2, xi2);
+  snprintf(what, sizeof(what), "%s log2_xi1", name);
+  expect(what, lv->log2_xi1, log2_xi1);
+  snprintf(what, sizeof(what), "%s fits", name);
+  expect(what, lv->fits, fits);
+  snprintf(what, sizeof(what), "%s mad_pred", name);
+  expect(what, lv->mad_pred, mad_pred);
+  snprintf(what, sizeof(what), "%s vod_pred", name);
+  expect(what, lv->vod_pred, vod_pred);
+  snprintf(what, sizeof(what), "%s qp_last", name);
+  expect(what, lv->qp_last, rows[count - 1][1]);
+}
+
+static void test_fit(void) {
+  begin_case("model fit");
+  mrcm_init(4, 64);
+
+  // QP 4, 10, 12.5 and 16 give A = 524288, 524288, 306575 and 524288 (the
+  // third from e = -2, m = 149, E = 49052). Step 2 with sigma 1.0 has
+  // Z = 14188, 12952, 10482, 12952, DET = 28991628, NUM = 4324600 and
+  // xi2 = -811. The sigma step has SN = 926036030026 and SD = 918621951457,
+  // so g1 = 4129. Step 4 ends at qx = 2430, sx = 14, xi2 = -806, and
+  // log2_xi1 = 46052 - 57344 + 32768. The MAD predictor has NP = 200448,
+  // DP = 41472 and K = 10439, so (1680 + 10439) / 3 = 4039. The VOD
+  // prediction is -1064 and clamps to 0.
+  static const uint32_t fitted[4][4] = {
+      {1600, 64, 256, 1024}, {1100, 160, 256, 4096}, {900, 200, 400, 2500}, {700, 256, 1024, 16384}};
+  fit_case("fitted", fitted, 4, 4129, -806, 21476, 1, 4039, 0);
+
+  // Identical Q and statistics give DET = 0, and the predictors DP = 0.
+  static const uint32_t identical[3][4] = {
+      {1600, 160, 256, 1024}, {1400, 160, 256, 1024}, {1700, 160, 256, 1024}};
+  fit_case("identical", identical, 3, 4096, 0, 0x7000, 0, 256, 1024);
+
+  static const uint32_t single[1][4] = {{1600, 160, 300, 5000}};
+  fit_case("single", single, 1, 4096, 0, 0x7000, 0, 300, 5000);
+
+  // More bits at the larger Q: NUM = -8512800, xi1 would be negative.
+  static const uint32_t reversed[2][4] = {{400, 64, 256, 1024}, {1600, 256, 300, 2000}};
+  fit_case("non-physical", reversed, 2, 4096, 0, 0x7000, 0, 300, 2000);
+  end_case();
+}
+
+// BUDGET ALLOCATION
+static void hgop_case(uint32_t gop_log2, int64_t period, uint32_t hgop, const int64_t want[]) {
+  stream_state* s = &model.streams[1];
+  char what[64];
+  memset(&s->budget, 0, sizeof(s->budget));
+  s->cfg.gop_log2 = gop_log2;
+  s->cfg.hgops = 2;
+  s->cfg.weights_a = 0x10204080u;
+  s->cfg.weights_b = 0x0810u;
+  s->budget.period = period;
+  alloc_step3_hgop(s, hgop);
+  for (int l = 0; l < NUM_LEVELS; l++) {
+    snprintf(what, sizeof(what), "G %u P %lld Rem[%d]", 1u << gop_log2, (long long)period, l);
+    expect(what, s->budget.remaining[l], want[l]);
+    snprintf(what, sizeof(what), "G %u left[%d]", 1u << gop_log2, l);
+    expect(what, s->budget.left[l], (int)l <= (int)gop_log2 ? frames_of_level(gop_log2, l) : 0);
+  }
+}
+
+static int64_t record_target(int stream, int frame) {
+  long long target;
+  if (!mrcm_frame_target(stream, frame, &target)) return -1;
+  return target;
+}
+
+static void test_allocation(void) {
+  begin_case("budget allocation");
+  mrcm_init(4, 64);
+
+  // Weights I 8.0, P 4.0, B1 2.0, B2 1.0, B3 1.0, B4 0.5. W = {128, 32, 32}
+  // for G = 4, {128, 32, 32, 64} for G = 8 and {128, 32, 32, 64, 64} for
+  // G = 16, each level taking its share of what the lower levels leave.
+  static const int64_t g4[NUM_LEVELS] = {2666, 667, 667, 0, 0};
+  static const int64_t g4_second[NUM_LEVELS] = {2050, 1025, 1025, 0, 0};
+  static const int64_t g8[NUM_LEVELS] = {4000, 1000, 1000, 2000, 0};
+  static const int64_t g8_negative[NUM_LEVELS] = {-75, -18, -19, -38, 0};
+  static const int64_t g16[NUM_LEVELS] = {6400, 1600, 1600, 3200, 3200};
+  hgop_case(2, 8000, 0, g4);
+  hgop_case(2, 4100, 1, g4_second);
+  hgop_case(3, 16000, 0, g8);
+  hgop_case(3, -301, 0, g8_negative);
+  hgop_case(4, 32000, 0, g16);
+
+  // Step 5 against J - Javg of 1.0, -1.0, 0.5 and the clamp at 2047.
+  budget_state b;
+  memset(&b, 0, sizeof(b));
+  b.hgops_begun = 3;
+  b.seeded[2] = 1;
+  b.remaining[2] = 1000;
+  b.left[2] = 2;
+  b.javg[2] = -1000;
+  expect("target at J / Javg = 2", alloc_step5_target(&b, 2, -744), 666);
+  expect("target at J / Javg = 1/2", alloc_step5_target(&b, 2, -1256), 333);
+  expect("target at J / Javg = 1.41", alloc_step5_target(&b, 2, -872), 585);
+  expect("target at the clamp", alloc_step5_target(&b, 2, 9000), 996);
+  b.hgops_begun = 2;
+  expect("uniform target in the second HGOP", alloc_step5_target(&b, 2, -744), 500);
+  b.hgops_begun = 3;
+  b.remaining[2] = -5;
+  expect("target of a spent level", alloc_step5_target(&b, 2, -744), 0);
+
+  // Sensitivity and frame QP: NP = 768, LOG2(768) = 39260, QP 28 gives
+  // lq = 16384, so J = ((1700 >> 1) - 28672) >> 4 = -1739. With T = 12000 over
+  // N = 100, TB = 1920, LOG2(1920) = 44675, lq = 15446 and QP 27.
+  {
+    stream_state* s = &model.streams[2];
+    level_state* lv = &s->levels[1];
+    int64_t numerator;
+    memset(lv, 0, sizeof(*lv));
+    lv->sigma = 4096;
+    lv->log2_xi1 = 0x7000;
+    lv->mad_pred = 256;
+    lv->vod_pred = 1024;
+    lv->qp_last = 448;
+    lv->fits = 1;
+    s->cfg.blocks = 100;
+    s->cfg.qp_min = 10;
+    s->cfg.qp_max = 45;
+    expect("sensitivity", alloc_step4_sensitivity(lv, &numerator), -1739);
+    expect("predicted numerator", numerator, 768);
+    expect("frame QP from the model", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    lv->xi2 = 1920;
+    expect("frame QP at xi2", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 45);
+    lv->xi2 = 1919;
+    expect("frame QP above xi2", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 51 - 6);
+    lv->xi2 = 0;
+    expect("frame QP with a zero numerator", alloc_step8_frame_qp(s, lv, 1, 12000, 0), 10);
+  }
+
+  // A stream of G = 4, two HGOPs per period, 1,000 bits per frame and N = 10
+  // sends one block per frame and returns the bits below. Record 0 gets level
+  // 0's 2666 of H = 4000, and job 0 gives back D = 666 to P and Rem[0]. Record
+  // 4 opens the second HGOP with H = P = 4366 and the P weight, so Rem is
+  // {2183, 1091, 1092}. Record 8 opens a period with P = -66 + 8000 and
+  // H = 3967, and levels 0 and 1 take all of their budget from there. Level
+  // 2's xi2 of 532 puts record 2 (TB = 532) at qp_max and leaves record 3
+  // (TB = 534) to the initial-QP rule, 35 + 3.
+  {
+    static const int bits[8] = {2000, 1000, 300, 400, 2183, 1091, 546, 546};
+    static const int64_t targets[10] = {2666, 667, 333, 334, 2183, 1091, 546, 546, 2644, 661};
+    uint32_t words[SHADOW_WORDS] = {0x022D0A22u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
+                                    0x10204080u, 0x0810u};
+    long long cycle = 1;
+    int qp, status;
+    write_ok(cycle++, 0x0018, 100);
+    write_ok(cycle++, 0x001C, 50);
+    write_ok(cycle++, 0x00A4 + 32, 532);
+    for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle++, stream_addr(6, 4 * i), words[i]);
+    write_ok(cycle++, stream_addr(6, 0x40), 1);
+    cycle = 200;
+    for (int f = 0; f < 8; f++) {
+      char what[48];
+      snprintf(what, sizeof(what), "target of frame %d", f);
+      expect(what, record_target(6, f), targets[f]);
+      if (f == 2 || f == 3) {
+        snprintf(what, sizeof(what), "frame QP of frame %d", f);
+        expect(what, find_record(&model.streams[6], (uint64_t)f)->frame_qp, f == 2 ? 45 : 38);
+      }
+      int id = mrcm_request(cycle, 2, 6, f, 0, 256, 1024, 0, &qp, &status);
+      mrcm_response(2, id, 0x040 + f);
+      mrcm_feedback(cycle + 10, 2, 0x040 + f, 6, f, 0, bits[f]);
+      frame_end(cycle + 20, 1ull << 6);
+      cycle += 200;
+    }
+    expect("target of frame 8", record_target(6, 8), targets[8]);
+    expect("target of frame 9", record_target(6, 9), targets[9]);
+    expect("protocol faults", mrcm_protocol_faults(), 0);
+  }
+  end_case();
+}
+
 int main(void) {
   test_tables();
   test_ratio();
@@ -468,6 +663,8 @@ int main(void) {
   test_same_cycle();
   test_ledger_invariant();
   test_twin();
+  test_fit();
+  test_allocation();
   printf("%d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed ? 1 : 0;
 }
