@@ -655,6 +655,55 @@ static void test_allocation(void) {
   end_case();
 }
 
+// COMMIT GROUPS
+// G = 4 and two HGOPs per period. A commit written during frame 5 is carried
+// by frame end 5, both groups apply at record 8 (job 6), and CTRL.commit
+// clears with job 7.
+static void test_commit(void) {
+  begin_case("commit");
+  mrcm_init(4, 64);
+  uint32_t words[SHADOW_WORDS] = {0x022D0A21u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
+                                  0x10204080u, 0x0810u};
+  long long cycle = 1;
+  write_ok(cycle++, 0x0018, 100);
+  write_ok(cycle++, 0x001C, 50);
+  for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle++, stream_addr(7, 4 * i), words[i]);
+  write_ok(cycle++, stream_addr(7, 0x40), 1);
+
+  for (int f = 0; f < 9; f++) {
+    long long end = 220 + 200 * f;
+    if (f == 5) {
+      write_ok(end - 100, stream_addr(7, 0x00), 0x02280A21u);
+      write_ok(end - 98, stream_addr(7, 0x04), 0x02000014u);
+      write_ok(end - 96, stream_addr(7, 0x40), 5);
+      expect_read(end - 80, stream_addr(7, 0x40), 5, 0xFFFFFFFFu);
+      expect("shadow write while pending", mrcm_apb_write(end - 70, stream_addr(7, 0x08), 9, 0xF),
+             1);
+    }
+    if (f == 7) {
+      expect_read(end - 100, stream_addr(7, 0x40), 5, 0xFFFFFFFFu);
+      expect("shadow write before job 7", mrcm_apb_write(end - 90, stream_addr(7, 0x08), 9, 0xF),
+             1);
+    }
+    if (f == 8) {
+      expect_read(end - 190, stream_addr(7, 0x40), 1, ~4u);
+      expect_read(end - 90, stream_addr(7, 0x40), 1, 0xFFFFFFFFu);
+      expect("shadow write after job 7", mrcm_apb_write(end - 80, stream_addr(7, 0x08), 9, 0xF),
+             0);
+    }
+    frame_end(end, 1ull << 7);
+  }
+
+  const frame_record* before = find_record(&model.streams[7], 7);
+  const frame_record* after = find_record(&model.streams[7], 8);
+  expect("record 7 qp_max", before ? before->qp_max : 0, 45);
+  expect("record 7 N", before ? before->blocks : 0, 10);
+  expect("record 8 qp_max", after ? after->qp_max : 0, 40);
+  expect("record 8 N", after ? after->blocks : 0, 20);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  end_case();
+}
+
 int main(void) {
   test_tables();
   test_ratio();
@@ -665,6 +714,7 @@ int main(void) {
   test_twin();
   test_fit();
   test_allocation();
+  test_commit();
   printf("%d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed ? 1 : 0;
 }
