@@ -47,7 +47,7 @@ MODEL_CFLAGS := -O2 -fPIC
 include tools/tools.mk
 
 .PHONY: help lint lint-verilator lint-slang test test-unit test-top test-verilator \
-  test-verilator-unit test-verilator-top elab synth mutants clean
+  test-verilator-unit test-verilator-top elab synth mutants formal formal-arb formal-ledger clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
@@ -59,6 +59,8 @@ help:
 	@echo "make synth UNIT=m    synthesis of one module alone, with the same SDC"
 	@echo "                     (SYNTH_PARAMS='NAME=VALUE ...' sets its parameters)"
 	@echo "make mutants         every fault of dv/mutants/mutants.tsv on a copy of the RTL"
+	@echo "make formal          bounded proofs of the arbiter and ledger at two ports and"
+	@echo "                     four streams (dv/formal/README.rst)"
 	@echo "Logs and reports go to $(BUILD_DIR)/. JOBS=$(JOBS) tests run at once."
 
 # LINT
@@ -142,6 +144,24 @@ mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	  $(call mutant_suite,blk,dv/unit/blk/blk.f,mrc_blk_tb,) \
 	  $(call mutant_suite,sqrt,dv/unit/sqrt/sqrt.f,mrc_sqrt_tb,) \
 	  $(call mutant_suite,div,dv/unit/div/div.f,mrc_div_tb,)
+
+# FORMAL
+# SymbiYosys resolves the files of a proof from the working directory, so
+# each proof runs inside dv/formal.
+FORMAL_DIR := $(abspath $(BUILD_DIR)/formal)
+formal_run = cd dv/formal && sby -f -d $(FORMAL_DIR)/$(1)_$(2) $(1).sby $(2)
+
+formal: formal-arb formal-ledger
+
+formal-arb:
+	mkdir -p $(FORMAL_DIR)
+	$(call formal_run,mrc_arb,bmc)
+	$(call formal_run,mrc_arb,short)
+
+formal-ledger:
+	mkdir -p $(FORMAL_DIR)
+	$(call formal_run,mrc_ledger,bmc)
+	$(call formal_run,mrc_ledger,short)
 
 clean:
 	rm -rf $(BUILD_DIR)
