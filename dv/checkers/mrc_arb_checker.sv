@@ -40,7 +40,8 @@ module mrc_arb_checker
     input logic [NUM_PORTS-1:0] sample_arrive,
     input logic [NUM_PORTS-1:0] head_valid,
     input logic [NUM_PORTS-1:0] rsp_queue_push,
-    input logic [NUM_PORTS-1:0] rsp_queue_push_ready
+    input logic [NUM_PORTS-1:0] rsp_queue_push_ready,
+    input logic [NUM_PORTS-1:0] issuable
 );
 
   // Assertions start one cycle after reset release, because at the release
@@ -60,6 +61,7 @@ module mrc_arb_checker
   localparam int unsigned RING_W = $clog2(RING_DEPTH);
   localparam int unsigned OUTSTANDING_MAX = REQ_FIFO_DEPTH + RSP_FIFO_DEPTH;
   localparam int unsigned INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam int unsigned ISSUE_WAIT_MAX = ISSUE_INTERVAL * NUM_PORTS - 1;
 
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
@@ -77,6 +79,14 @@ module mrc_arb_checker
   logic [NUM_PORTS-1:0][COUNT_W-1:0] accepted_q;
   logic [NUM_PORTS-1:0][COUNT_W-1:0] taken_q;
   logic [NUM_PORTS-1:0][COUNT_W-1:0] answered_q;
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] arrived_q;  // responses handed over by mrc_blk
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] pending;  // arrived, not yet delivered
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] oldest_age;  // cycles since the oldest pending arrived
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] ready_run_q;  // cycles of ready high up to the last one
+  logic [NUM_PORTS-1:0] rsp_arrive;
+  logic [COUNT_W-1:0] cycle_q;
+  mrc_tag_t tag_ring_q[NUM_PORTS][RING_DEPTH];
+  logic [COUNT_W-1:0] arrival_ring_q[NUM_PORTS][RING_DEPTH];
   logic [NUM_PORTS-1:0][COUNT_W-1:0] waiting;  // accepted, not yet taken for issue
   logic [NUM_PORTS-1:0][COUNT_W-1:0] in_service;  // taken, response not yet delivered
   echo_t ring_q[NUM_PORTS][RING_DEPTH];
@@ -86,16 +96,37 @@ module mrc_arb_checker
   assign req_fire = pipe_mrc_req_valid & mrc_pipe_req_ready;
   assign rsp_fire = mrc_pipe_rsp_valid & pipe_mrc_rsp_ready;
 
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_arrive
+    assign rsp_arrive[port] = blk_arb_rsp_valid && blk_arb_rsp.port == PORT_W'(port);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accepted_q <= '0;
-      taken_q    <= '0;
-      answered_q <= '0;
+      accepted_q  <= '0;
+      taken_q     <= '0;
+      answered_q  <= '0;
+      arrived_q   <= '0;
+      ready_run_q <= '0;
+      cycle_q     <= '0;
     end else begin
+      cycle_q <= cycle_q + 1'b1;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        accepted_q[port] <= accepted_q[port] + COUNT_W'(req_fire[port]);
-        taken_q[port]    <= taken_q[port] + COUNT_W'(arb_ledger_take[port]);
-        answered_q[port] <= answered_q[port] + COUNT_W'(rsp_fire[port]);
+        accepted_q[port]  <= accepted_q[port] + COUNT_W'(req_fire[port]);
+        taken_q[port]     <= taken_q[port] + COUNT_W'(arb_ledger_take[port]);
+        answered_q[port]  <= answered_q[port] + COUNT_W'(rsp_fire[port]);
+        arrived_q[port]   <= arrived_q[port] + COUNT_W'(rsp_arrive[port]);
+        ready_run_q[port] <= pipe_mrc_rsp_ready[port] ? ready_run_q[port] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (arb_ledger_take[port]) begin
+        tag_ring_q[port][taken_q[port][RING_W-1:0]] <= ledger_arb_free_tag[port];
+      end
+      if (rsp_arrive[port]) begin
+        arrival_ring_q[port][arrived_q[port][RING_W-1:0]] <= cycle_q;
       end
     end
   end
@@ -116,6 +147,8 @@ module mrc_arb_checker
     for (int port = 0; port < NUM_PORTS; port++) begin
       waiting[port] = accepted_q[port] - taken_q[port];
       in_service[port] = taken_q[port] - answered_q[port];
+      pending[port] = arrived_q[port] - answered_q[port];
+      oldest_age[port] = cycle_q - arrival_ring_q[port][answered_q[port][RING_W-1:0]];
       ring_head[port] = ring_q[port][answered_q[port][RING_W-1:0]];
       rsp_echo[port] = '{
           stream: mrc_pipe_rsp[port].stream,
@@ -170,10 +203,55 @@ module mrc_arb_checker
           rsp_echo[port].block
       );
 
+    a_answer_tag :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        rsp_fire[port] |-> mrc_pipe_rsp[port].tag == tag_ring_q[port][answered_q[port][RING_W-1:0]])
+    else $error("mrc_arb_checker: port %0d answered with another request's tag", port);
+
+    a_take_has_request :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        arb_ledger_take[port] |-> waiting[port] != '0)
+    else $error("mrc_arb_checker: port %0d took an entry with no request waiting", port);
+
     a_outstanding_bound :
     assert property (@(posedge clk) disable iff (!armed_q)
         accepted_q[port] - answered_q[port] <= OUTSTANDING_MAX)
     else $error("mrc_arb_checker: port %0d holds too many requests", port);
+
+    // PROGRESS
+    // A head that stays issuable is granted within one hold and one turn of
+    // every other port, and a response handed over by mrc_blk leaves within
+    // RSP_FIFO_DEPTH cycles while ready is held high.
+    a_issue_wait :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        (issuable[port] && !arb_ledger_take[port]) [* ISSUE_WAIT_MAX]
+        |=> !issuable[port] || arb_ledger_take[port])
+    else
+      $error(
+          "mrc_arb_checker: port %0d issuable for %0d cycles without a grant",
+          port,
+          ISSUE_WAIT_MAX + 1
+      );
+
+    a_pending_shown :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        pending[port] != '0 |-> mrc_pipe_rsp_valid[port])
+    else $error("mrc_arb_checker: port %0d holds a response without showing it", port);
+
+    a_pending_bound :
+    assert property (@(posedge clk) disable iff (!armed_q) pending[port] <= RSP_FIFO_DEPTH)
+    else $error("mrc_arb_checker: port %0d holds more responses than credits", port);
+
+    a_response_leaves :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        pending[port] != '0 && ready_run_q[port] + 1'b1 >= oldest_age[port]
+        |-> oldest_age[port] <= RSP_FIFO_DEPTH)
+    else
+      $error(
+          "mrc_arb_checker: port %0d response waited %0d cycles with ready high",
+          port,
+          oldest_age[port]
+      );
 
     // REQUEST QUEUE
     a_ready_low_in_reset :
@@ -413,5 +491,6 @@ bind mrc_arb mrc_arb_checker #(
     .sample_arrive           (sample_arrive),
     .head_valid              (head_valid),
     .rsp_queue_push          (rsp_queue_push),
-    .rsp_queue_push_ready    (rsp_queue_push_ready)
+    .rsp_queue_push_ready    (rsp_queue_push_ready),
+    .issuable                (issuable)
 );

@@ -10,7 +10,9 @@ module mrc_ledger_checker
     input logic rst_n,
 
     // Feedback handshake
-    input logic [NUM_PORTS-1:0] mrc_ec_fb_ready,
+    input logic    [NUM_PORTS-1:0] mrc_ec_fb_ready,
+    input logic    [NUM_PORTS-1:0] ec_mrc_fb_valid,
+    input mrc_fb_t [NUM_PORTS-1:0] ec_mrc_fb,
 
     // Entry life
     input logic       [NUM_PORTS-1:0] arb_ledger_take,
@@ -29,12 +31,14 @@ module mrc_ledger_checker
     input logic [  NUM_PORTS-1:0]                slot_s3,
 
     // Stream state
+    input logic        [NUM_STREAMS-1:0][  GEN_W-1:0]              regs_stream_gen,
     input logic        [NUM_STREAMS-1:0]                           stream_setup,
     input logic        [NUM_STREAMS-1:0]                           stream_wb,
     input logic        [NUM_STREAMS-1:0]                           fe_apply,
     input logic        [NUM_STREAMS-1:0]                           stream_current,
     input mrc_sample_t [NUM_STREAMS-1:0]                           stream_sample,
     input logic        [NUM_STREAMS-1:0][FBITS_W-1:0]              stream_alloc_total,
+    input logic        [NUM_STREAMS-1:0][        1:0][FRAME_W-1:0] slot_frame,
     input logic        [NUM_STREAMS-1:0][        1:0]              slot_timed_out,
     input logic        [NUM_STREAMS-1:0][        1:0][FBITS_W-1:0] slot_committed,
     input logic        [NUM_STREAMS-1:0][        1:0][FBITS_W-1:0] slot_alloc,
@@ -307,6 +311,248 @@ module mrc_ledger_checker
 
   end
 
+
+  // REFERENCE ENTRIES
+  // A second shadow that retires entries by its own match rule rather than
+  // the pool's: a feedback retires an entry, two cycles after acceptance,
+  // when its tag names a live, written entry with the same reuse count and
+  // its stream, frame and block are the entry's.
+  localparam int unsigned ENTRY_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned STREAM_INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [FRAME_W-1:0] frame;
+    logic [BLOCK_W-1:0] block;
+    logic [ALLOC_W-1:0] alloc;
+    logic served;
+  } reference_t;
+
+  logic [NUM_PORTS-1:0] fb_valid_q1;
+  logic [NUM_PORTS-1:0] fb_valid_q2;
+  mrc_fb_t [NUM_PORTS-1:0] fb_q1;
+  mrc_fb_t [NUM_PORTS-1:0] fb_q2;
+  logic [NUM_PORTS-1:0][DEPTH-1:0] reference_live_q;
+  logic [NUM_PORTS-1:0][DEPTH-1:0] reference_filled_q;
+  logic [NUM_PORTS-1:0][DEPTH-1:0][TAG_REUSE_W-1:0] reference_reuse_q;
+  reference_t reference_q[NUM_PORTS][DEPTH];
+  logic [NUM_PORTS-1:0] retire_expected;
+  logic [NUM_PORTS-1:0][ENTRY_W-1:0] retire_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_valid_q1 <= '0;
+      fb_valid_q2 <= '0;
+    end else begin
+      fb_valid_q1 <= ec_mrc_fb_valid;
+      fb_valid_q2 <= fb_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fb_q1 <= ec_mrc_fb;
+    fb_q2 <= fb_q1;
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_reference
+    logic retire_in_range;
+    logic offer_in_range;
+    logic [ENTRY_W-1:0] offer_entry;
+    logic [DEPTH-1:0] design_live;
+    reference_t retire_fields;
+
+    assign retire_in_range = 32'(fb_q2[port].tag.index) < DEPTH;
+    assign retire_entry[port] = ENTRY_W'(fb_q2[port].tag.index);
+    assign retire_fields = reference_q[port][retire_entry[port]];
+    assign retire_expected[port] = fb_valid_q2[port] && retire_in_range &&
+        reference_live_q[port][retire_entry[port]] &&
+        reference_filled_q[port][retire_entry[port]] &&
+        reference_reuse_q[port][retire_entry[port]] == fb_q2[port].tag.reuse &&
+        retire_fields.stream == fb_q2[port].stream && retire_fields.frame == fb_q2[port].frame &&
+        retire_fields.block == fb_q2[port].block;
+    assign offer_in_range = 32'(ledger_arb_free_tag[port].index) < DEPTH;
+    assign offer_entry = ENTRY_W'(ledger_arb_free_tag[port].index);
+    assign design_live = mrc_ledger.g_port[port].u_pool.entry_live_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reference_live_q[port]   <= '0;
+        reference_filled_q[port] <= '0;
+        reference_reuse_q[port]  <= '0;
+      end else begin
+        if (retire_expected[port]) begin
+          reference_live_q[port][retire_entry[port]] <= 1'b0;
+        end
+        if (wb_here[port] && wb_in_range) begin
+          reference_filled_q[port][blk_ledger_wb.tag.index] <= 1'b1;
+        end
+        if (arb_ledger_take[port] && offer_in_range) begin
+          reference_live_q[port][offer_entry]   <= 1'b1;
+          reference_filled_q[port][offer_entry] <= 1'b0;
+          reference_reuse_q[port][offer_entry]  <= ledger_arb_free_tag[port].reuse;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wb_here[port] && wb_in_range) begin
+        reference_q[port][blk_ledger_wb.tag.index] <= '{
+            stream: blk_ledger_wb.stream,
+            frame: blk_ledger_wb.frame,
+            block: blk_ledger_wb.block,
+            alloc: blk_ledger_wb.alloc,
+            served: !blk_ledger_wb.kill
+        };
+      end
+    end
+
+    a_reuse_advances :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        ledger_arb_free_valid[port] && offer_in_range
+        |-> ledger_arb_free_tag[port].reuse == reference_reuse_q[port][offer_entry] + 1'b1)
+    else
+      $error(
+          "mrc_ledger_checker: port %0d offers entry %0d without advancing its reuse count",
+          port,
+          offer_entry
+      );
+
+    a_live_kept :
+    assert property (@(posedge clk) disable iff (!armed_q) design_live == reference_live_q[port])
+    else $error("mrc_ledger_checker: port %0d live entries differ from the reference", port);
+
+    a_retire_exact :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        match_hit_s2[port] == retire_expected[port])
+    else
+      $error(
+          "mrc_ledger_checker: port %0d retire of entry %0d is %0b, expected %0b",
+          port,
+          retire_entry[port],
+          match_hit_s2[port],
+          retire_expected[port]
+      );
+  end
+
+  // REFERENCE IN-FLIGHT TOTALS
+  // Each stream's total follows the reference entries: a served writeback
+  // adds its allocation, and the reference retire, the stream's setup and the
+  // timeout of the entry's frame remove it. The design counts writebacks and
+  // feedback one cycle later, so it is compared with the total of the cycle
+  // before, and the check pauses for two cycles after a timeout, whose
+  // release the design applies at once.
+  logic [NUM_PORTS-1:0][DEPTH-1:0] included_q;
+  logic [NUM_STREAMS-1:0][FBITS_W-1:0] expected_q;
+  logic [NUM_STREAMS-1:0][FBITS_W-1:0] expected_before_q;
+  logic [NUM_STREAMS-1:0][1:0] timed_out_q;
+  logic [NUM_STREAMS-1:0][1:0] timeout_rise;
+  logic [NUM_STREAMS-1:0] timeout_rise_q;
+  logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_q;
+  logic [NUM_STREAMS-1:0] reference_on_q;
+  logic [NUM_STREAMS-1:0] reference_ready_q;
+  logic sweep;
+
+  // An entry leaves the total when its stream is set up again or its
+  // frame's slot times out.
+  function automatic logic entry_leaves(input reference_t entry);
+    logic [STREAM_INDEX_W-1:0] stream;
+    stream = STREAM_INDEX_W'(entry.stream);
+    return 32'(entry.stream) < NUM_STREAMS && (stream_setup[stream] ||
+        (timeout_rise[stream][entry.frame[0]] && slot_frame[stream][entry.frame[0]] == entry.frame));
+  endfunction
+
+  assign timeout_rise = slot_timed_out & ~timed_out_q;
+  assign sweep = (timeout_rise != '0) || (stream_setup != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      included_q <= '0;
+      expected_q <= '0;
+    end else begin
+      automatic logic [  NUM_PORTS-1:0][  DEPTH-1:0] included = included_q;
+      automatic logic [NUM_STREAMS-1:0][FBITS_W-1:0] expected = expected_q;
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (retire_expected[port] && included[port][retire_entry[port]]) begin
+          included[port][retire_entry[port]] = 1'b0;
+          expected[STREAM_INDEX_W'(reference_q[port][retire_entry[port]].stream)] -=
+              FBITS_W'(reference_q[port][retire_entry[port]].alloc);
+        end
+      end
+
+      if (sweep) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int entry = 0; entry < DEPTH; entry++) begin
+            if (included[port][entry] && entry_leaves(reference_q[port][entry])) begin
+              included[port][entry] = 1'b0;
+              expected[STREAM_INDEX_W'(reference_q[port][entry].stream)] -=
+                  FBITS_W'(reference_q[port][entry].alloc);
+            end
+          end
+        end
+      end
+
+      if (blk_ledger_wb_valid && wb_in_range && !blk_ledger_wb.kill &&
+          32'(blk_ledger_wb.stream) < NUM_STREAMS) begin
+        included[blk_ledger_wb.port][ENTRY_W'(blk_ledger_wb.tag.index)] = 1'b1;
+        expected[STREAM_INDEX_W'(blk_ledger_wb.stream)] += FBITS_W'(blk_ledger_wb.alloc);
+      end
+
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (stream_setup[stream]) begin
+          expected[stream] = '0;
+        end
+      end
+
+      included_q <= included;
+      expected_q <= expected;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_before_q <= '0;
+      timed_out_q       <= '0;
+      timeout_rise_q    <= '0;
+      gen_q             <= '0;
+      reference_on_q    <= '0;
+      reference_ready_q <= '0;
+    end else begin
+      expected_before_q <= expected_q;
+      timed_out_q       <= slot_timed_out;
+      gen_q             <= regs_stream_gen;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        timeout_rise_q[stream] <= timeout_rise[stream] != '0;
+        if (stream_setup[stream]) begin
+          reference_on_q[stream] <= 1'b1;
+        end else if (regs_stream_gen[stream] != gen_q[stream]) begin
+          reference_on_q[stream] <= 1'b0;
+        end
+      end
+      reference_ready_q <= reference_on_q & ~stream_setup;
+    end
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_reference_balance
+    logic [FBITS_W-1:0] design_inflight;
+    logic check;
+
+    assign design_inflight = stream_alloc_total[stream] - stream_sample[stream].fb_alloc_total;
+    assign check = reference_ready_q[stream] && g_stream[stream].balance_armed_q &&
+        timeout_rise[stream] == '0 && !timeout_rise_q[stream];
+
+    a_inflight_reference :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        check |-> design_inflight == expected_before_q[stream])
+    else
+      $error(
+          "mrc_ledger_checker: stream %0d in-flight %0d, reference %0d",
+          stream,
+          design_inflight,
+          expected_before_q[stream]
+      );
+  end
+
 endmodule
 
 bind mrc_ledger mrc_ledger_checker #(
@@ -317,6 +563,8 @@ bind mrc_ledger mrc_ledger_checker #(
     .clk                  (clk),
     .rst_n                (rst_n),
     .mrc_ec_fb_ready      (mrc_ec_fb_ready),
+    .ec_mrc_fb_valid      (ec_mrc_fb_valid),
+    .ec_mrc_fb            (ec_mrc_fb),
     .arb_ledger_take      (arb_ledger_take),
     .ledger_arb_free_valid(ledger_arb_free_valid),
     .ledger_arb_free_tag  (ledger_arb_free_tag),
@@ -329,12 +577,14 @@ bind mrc_ledger mrc_ledger_checker #(
     .served_wb_slot       (served_wb_q.slot),
     .hit_s3               (hit_s3),
     .slot_s3              (slot_s3),
+    .regs_stream_gen      (regs_stream_gen),
     .stream_setup         (stream_setup),
     .stream_wb            (stream_wb),
     .fe_apply             (fe_apply),
     .stream_current       (stream_current),
     .stream_sample        (stream_sample),
     .stream_alloc_total   (stream_alloc_total),
+    .slot_frame           (slot_frame),
     .slot_timed_out       (slot_timed_out),
     .slot_committed       (slot_committed),
     .slot_alloc           (slot_alloc),
