@@ -92,6 +92,7 @@ module mrc_ledger
   logic [NUM_PORTS-1:0] slot_s3;
   logic [NUM_PORTS-1:0][BITS_W-1:0] bits_s3;
   logic [NUM_PORTS-1:0][ALLOC_W-1:0] alloc_s3;
+  logic [NUM_PORTS-1:0][FBITS_W-1:0] delta_s3;  // bits minus allocation
 
   // SERVED WRITEBACK
   typedef struct packed {
@@ -240,11 +241,14 @@ module mrc_ledger
       end
     end
 
+    // The difference for the correction is taken here, which leaves the
+    // per-stream update with a two-operand sum.
     always_ff @(posedge clk) begin
       if (count_s2[port]) begin
         slot_s3[port]  <= slot_select_s2;
         bits_s3[port]  <= match_fb_s2[port].bits;
         alloc_s3[port] <= match_alloc_s2[port];
+        delta_s3[port] <= FBITS_W'(match_fb_s2[port].bits) - FBITS_W'(match_alloc_s2[port]);
       end
     end
 
@@ -296,6 +300,7 @@ module mrc_ledger
         .fb_slot         (slot_s3),
         .fb_bits         (bits_s3),
         .fb_alloc        (alloc_s3),
+        .fb_delta        (delta_s3),
         .wb_valid        (stream_wb[stream]),
         .wb_slot         (served_wb_q.slot),
         .wb_alloc        (served_wb_q.alloc),
@@ -405,25 +410,37 @@ module mrc_ledger
   end
 
   // DEBUG WINDOW
+  // The in-flight difference is taken after the register. The stream select
+  // comes from a flop in mrc_regs, and a 64-way select followed by a 32-bit
+  // subtract does not fit one cycle, while the reader only selects a field.
   logic [INDEX_W-1:0] debug_index;
   logic debug_slot;
+  mrc_ledger_dbg_t debug_q;  // inflight holds the allocation total
+  logic [FBITS_W-1:0] debug_released_q;
 
   assign debug_index = INDEX_W'(regs_ledger_dbg_stream);
   assign debug_slot  = stream_current[debug_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ledger_regs_dbg <= '0;
+      debug_q          <= '0;
+      debug_released_q <= '0;
     end else if (32'(regs_ledger_dbg_stream) < NUM_STREAMS) begin
-      ledger_regs_dbg.fullness <= stream_sample[debug_index].fullness;
-      ledger_regs_dbg.alloc <= slot_alloc[debug_index][debug_slot];
-      ledger_regs_dbg.committed <= slot_committed[debug_index][debug_slot];
-      ledger_regs_dbg.outstanding <= slot_outstanding[debug_index][debug_slot];
-      ledger_regs_dbg.inflight <= stream_alloc_total[debug_index] -
-          stream_sample[debug_index].fb_alloc_total;
+      debug_q.fullness    <= stream_sample[debug_index].fullness;
+      debug_q.alloc       <= slot_alloc[debug_index][debug_slot];
+      debug_q.committed   <= slot_committed[debug_index][debug_slot];
+      debug_q.outstanding <= slot_outstanding[debug_index][debug_slot];
+      debug_q.inflight    <= stream_alloc_total[debug_index];
+      debug_released_q    <= stream_sample[debug_index].fb_alloc_total;
     end else begin
-      ledger_regs_dbg <= '0;
+      debug_q          <= '0;
+      debug_released_q <= '0;
     end
+  end
+
+  always_comb begin
+    ledger_regs_dbg = debug_q;
+    ledger_regs_dbg.inflight = debug_q.inflight - debug_released_q;
   end
 
   // ERROR EVENTS
