@@ -506,8 +506,10 @@ static void test_fit(void) {
   // log2_xi1 = 46052 - 57344 + 32768. The MAD predictor has NP = 200448,
   // DP = 41472 and K = 10439, so (1680 + 10439) / 3 = 4039. The VOD
   // prediction is -1064 and clamps to 0.
-  static const uint32_t fitted[4][4] = {
-      {1600, 64, 256, 1024}, {1100, 160, 256, 4096}, {900, 200, 400, 2500}, {700, 256, 1024, 16384}};
+  static const uint32_t fitted[4][4] = {{1600, 64, 256, 1024},
+                                         {1100, 160, 256, 4096},
+                                         {900, 200, 400, 2500},
+                                         {700, 256, 1024, 16384}};
   fit_case("fitted", fitted, 4, 4129, -806, 21476, 1, 4039, 0);
 
   // Identical Q and statistics give DET = 0, and the predictors DP = 0.
