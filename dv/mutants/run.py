@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import concurrent.futures
+import os
 import pathlib
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -13,7 +17,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "mutants"))
 
 from draw import read_table  # noqa: E402
-from run_tests import judge, read_test_list  # noqa: E402
+from run_tests import FAIL_PATTERN, judge, read_test_list  # noqa: E402
 
 # Unit testbenches a row may name as unit/NAME, each run with seed 1.
 UNIT_SEED = 1
@@ -63,7 +67,7 @@ def prepare(row, work):
 def fill(template, test, seed, plusargs, options):
     words = []
     for word in shlex.split(template.replace("{test}", test).replace("{seed}", str(seed))):
-        words.extend(plusargs if word == "{plusargs}" else [word])
+        words.extend(list(plusargs) if word == "{plusargs}" else [word])
     for plusarg, extra in options.items():
         if plusarg in plusargs:
             words.extend(shlex.split(extra.replace("{seed}", str(seed))))
@@ -76,14 +80,74 @@ def resolve(test, suites, top_tests):
         name = test.split("/", 1)[1]
         if name not in suites:
             raise RowError(f"no unit testbench {name}")
-        return name, name, UNIT_SEED, []
+        return name, name, UNIT_SEED, ()
     if test not in top_tests:
         raise RowError(f"test {test} is not in the test list")
     seed, plusargs = top_tests[test]
-    return "top", test, seed, plusargs
+    return "top", test, seed, tuple(plusargs)
 
 
-def execute(label, work, suite, test, seed, plusargs, suites, options, timeout):
+class Collector:
+    """Keep what the verdict needs of a log without holding all of it.
+
+    A mutant can make a testbench print without end, so the head and tail of
+    the output, every verdict line and the first failure lines are kept.
+    """
+
+    HEAD = 4000
+    TAIL = 400
+    FAILURES = 200
+
+    def __init__(self):
+        self.head = []
+        self.tail = collections.deque(maxlen=self.TAIL)
+        self.kept = []
+        self.count = 0
+
+    def add(self, line):
+        self.count += 1
+        if len(self.head) < self.HEAD:
+            self.head.append(line)
+            return
+        if line.strip() == "TEST PASSED" or (
+                len(self.kept) < self.FAILURES and FAIL_PATTERN.search(line)):
+            self.kept.append(line)
+        self.tail.append(line)
+
+    def text(self):
+        lines = list(self.head)
+        if self.count > self.HEAD:
+            dropped = self.count - self.HEAD - len(self.tail)
+            lines += self.kept
+            lines.append(f"[{dropped} lines left out, failure and verdict lines kept above]")
+            lines += list(self.tail)
+        return "\n".join(lines) + "\n"
+
+
+def simulate(words, cwd, timeout):
+    """Run one simulation. Returns (exit code or None on time-out, collected text)."""
+    collector = Collector()
+    process = subprocess.Popen(words, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    def stop():
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    try:
+        for raw in process.stdout:
+            collector.add(raw.decode(errors="replace").rstrip("\n"))
+        code = process.wait()
+    finally:
+        expired = not timer.is_alive()
+        timer.cancel()
+    return (None if expired else code), collector.text()
+
+
+def execute(work, suite, test, seed, plusargs, suites, options, timeout):
     """Build and run one test in a prepared copy. Returns (outcome, detail, seconds)."""
     build, run = suites[suite]
     start = time.monotonic()
@@ -95,17 +159,12 @@ def execute(label, work, suite, test, seed, plusargs, suites, options, timeout):
         log.write_text(text)
         return "no-build", f"build exited {result.returncode}", time.monotonic() - start
     words = fill(run, test, seed, plusargs, options)
-    try:
-        result = subprocess.run(words, cwd=work, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=timeout, check=False)
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace")
-        log.write_text(text + "$ " + shlex.join(words) + "\n" + output)
-        return "timeout", f"no verdict after {timeout} s", time.monotonic() - start
-    output = result.stdout.decode(errors="replace")
+    code, output = simulate(words, work, timeout)
     log.write_text(text + "$ " + shlex.join(words) + "\n" + output)
-    failure = judge(output, result.returncode)
     seconds = time.monotonic() - start
+    if code is None:
+        return "timeout", f"no verdict after {timeout} s", seconds
+    failure = judge(output, code)
     if failure is None:
         return "survived", "test passed", seconds
     # Only the testbench's own verdict counts as a kill. A simulator that dies
@@ -162,7 +221,7 @@ def main():
     failed = 0
     needed = sorted(set(plans.values()), key=str)
     for suite, test, seed, plusargs in needed:
-        outcome, detail, seconds = execute("baseline", baseline, suite, test, seed, plusargs,
+        outcome, detail, seconds = execute(baseline, suite, test, seed, plusargs,
                                            suites, options, args.timeout)
         (baseline / "mutant.log").rename(baseline / f"{suite}.{test}.log")
         verdict = "PASS" if outcome == "survived" else "FAIL"
@@ -183,16 +242,18 @@ def main():
         except RowError as error:
             return row, "line gone", str(error), 0.0
         suite, test, seed, plusargs = plans[row["id"]]
-        outcome, detail, seconds = execute(row["id"], work, suite, test, seed, plusargs,
+        outcome, detail, seconds = execute(work, suite, test, seed, plusargs,
                                            suites, options, args.timeout)
         if outcome == "killed":
             shutil.rmtree(work / "build", ignore_errors=True)
         return row, outcome, detail, seconds
 
-    results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, outcome, detail, seconds in pool.map(one, rows):
-            results.append((row, outcome, detail, seconds))
+        futures = [pool.submit(one, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, detail, seconds = future.result()
+            print(f"  {row['id']} {outcome} after {seconds:.1f} s", flush=True)
+        results = [future.result() for future in futures]
 
     # REPORT
     summary = {}
