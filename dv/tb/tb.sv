@@ -188,6 +188,7 @@ module tb;
   `include "tests_basic.svh"
   `include "tests_load.svh"
   `include "tests_errors.svh"
+  `include "tests_mutants.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -209,6 +210,8 @@ module tb;
       "errors_isolation": test_errors_isolation();
       "gating": test_gating();
       "timeout": test_timeout();
+      "reset_registers": test_reset_registers();
+      "register_scope": test_register_scope();
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end
