@@ -81,6 +81,8 @@ def resolve(test, suites, top_tests):
         if name not in suites:
             raise RowError(f"no unit testbench {name}")
         return name, name, UNIT_SEED, ()
+    if "top" not in suites:
+        raise RowError("no top-level testbench given")
     if test not in top_tests:
         raise RowError(f"test {test} is not in the test list")
     seed, plusargs = top_tests[test]
