@@ -71,18 +71,18 @@ enum {
 enum { GLOBAL_IRQ_LO, GLOBAL_IRQ_HI, GLOBAL_IRQ_LINE, GLOBAL_WORD_COUNT };
 
 // SPECIFICATION READINGS
-// Every place where the specification leaves a value open is decided here.
+// Open values that recur across the model are decided here.
 
 // Error bits, status and ledger words may trail their event by this many
 // cycles, so bits that changed within the window are not predicted.
 #define READING_SETTLE_CYCLES 8
 
-// Resolution class 3 has no thresholds; class 2 (larger) is used.
+// Resolution class 3 takes the thresholds of class 2.
 static uint32_t reading_resolution_class(uint32_t res_class) {
   return res_class > 2 ? 2 : res_class;
 }
 
-// The 32-bit target and watermarks are two's complement in the record.
+// The 32-bit watermarks are two's complement in the record.
 static int64_t reading_signed_word(uint32_t word) { return (int64_t)(int32_t)word; }
 
 // A committed configuration is checked like a started one.
