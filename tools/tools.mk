@@ -1,8 +1,10 @@
 # SIMULATOR
+# A run ends at its twentieth error, so a design that trips an assertion
+# every cycle fails in seconds instead of running to the wall-clock limit.
 # Poppy keeps its compiled image in the cache folder, so each suite compiles
 # once and every later run of the same sources starts from that image.
 SIM_CACHE := $(BUILD_DIR)/sim/cache
-SIM_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE)
+SIM_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE) --stop-after-errors 20
 
 # $(call sim_build,FILE_LIST,TOP,C_SOURCES)
 sim_build = mkdir -p $(SIM_CACHE) && poppy elab $(SIM_FLAGS) -f $(1) $(3) --top $(2)
