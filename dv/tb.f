@@ -8,6 +8,7 @@ dv/checkers/mrc_ctx_checker.sv
 dv/checkers/mrc_fit_checker.sv
 dv/checkers/mrc_ledger_checker.sv
 dv/checkers/mrc_regs_checker.sv
+dv/checkers/mrc_alloc_checker.sv
 +incdir+dv/tb
 +incdir+dv/tests/cases
 dv/tb/mrc_top_checker.sv

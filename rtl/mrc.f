@@ -1,4 +1,5 @@
 rtl/mrc_pkg.sv
+rtl/mrc_alloc_pkg.sv
 rtl/mrc_reset_sync.sv
 rtl/mrc_fifo.sv
 rtl/mrc_ram_sp.sv
@@ -17,6 +18,8 @@ rtl/mrc_ledger_stream.sv
 rtl/mrc_ledger.sv
 rtl/mrc_div_iter.sv
 rtl/mrc_fit.sv
+rtl/mrc_alloc_budget.sv
+rtl/mrc_alloc_qp.sv
 rtl/mrc_alloc.sv
 rtl/mrc_stream_ctl.sv
 rtl/mrc_regs.sv

@@ -1,6 +1,7 @@
-// Stream start and preparation of the frame parameter records.
+// Stream start, budget allocation and the frame parameter records.
 module mrc_alloc
   import mrc_pkg::*;
+  import mrc_alloc_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,6 @@ module mrc_alloc
   localparam int unsigned THRESH_COUNT = 5;
   localparam int unsigned THRESH_INDEX_W = 3;
   localparam int unsigned PRODUCT_W = THRESH_W + BLOCK_W;
-  localparam int unsigned FRAME_QP_W = QP_W + 1;
   localparam logic [GOP_LOG2_W-1:0] GOP_LOG2_MAX = 3'd4;
   localparam logic [1:0] LAST_CLASS = 2'd2;
   localparam logic [QP_W-1:0] QP_LIMIT = QP_W'(QP_MAX_LEGAL);
@@ -50,32 +50,48 @@ module mrc_alloc
     ALLOC_SHADOW_WAIT,
     ALLOC_WRITE_STREAM,
     ALLOC_READ_STREAM,
-    ALLOC_LOAD_STREAM,
+    ALLOC_READ_LOW,
+    ALLOC_READ_HIGH,
     ALLOC_READ_LEVEL,
-    ALLOC_WRITE_RECORD,
     ALLOC_CLEAR_SUM,
+    ALLOC_WAIT,
+    ALLOC_WRITE_RECORD,
+    ALLOC_WRITE_LOW,
+    ALLOC_WRITE_HIGH,
     ALLOC_LEDGER,
     ALLOC_FINISH
   } alloc_state_e;
 
+  typedef enum logic [2:0] {
+    READ_NONE,
+    READ_STREAM,
+    READ_LOW,
+    READ_HIGH,
+    READ_LEVEL
+  } read_kind_e;
+
   alloc_state_e state_q;
+  read_kind_e read_kind_q;
   mrc_job_t job_q;
+  logic is_start;
   logic slot_next;
+  logic data_arrival;
   logic shadow_arrival;
-  logic first_record_q;
+  logic second_record_q;
   logic [FRAME_W-1:0] record_frame_q;
   logic [LEVEL_W-1:0] record_level;
+  logic [LEVEL_W-1:0] record_level_q;
 
   mrc_scfg_t shadow_clean;
   mrc_scfg_t cfg_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Each context word is read for a few of its fields only.
   mrc_sstate_t stream_word;
-  mrc_level_t level_word;
-  // verilator lint_on UNUSEDSIGNAL
+  mrc_level_t level_word_q;
+  mrc_budget_lo_t budget_lo_q;
+  mrc_budget_hi_t budget_hi_q;
+  mrc_budget_lo_t record_lo;
+  mrc_budget_hi_t record_hi;
   mrc_fparam_t record;
   mrc_fsum_t sum_clear;
-  logic record_write;
 
   logic count_start;
   logic count_busy_q;
@@ -84,8 +100,21 @@ module mrc_alloc
   logic [1:0] thresh_class;
   logic [PRODUCT_W-1:0] product_q;
   logic [THRESH_INDEX_W-1:0] thresh_met_q;
-  logic [FRAME_QP_W-1:0] qp_raw;
-  logic [QP_W-1:0] frame_qp;
+
+  logic engine_start;
+  logic budget_target_valid;
+  logic [TARGET_W-1:0] budget_target;
+  logic budget_done_valid;
+  mrc_budget_lo_t budget_done_lo;
+  mrc_budget_hi_t budget_done_hi;
+  logic budget_done_q;
+  logic level_arrival;
+  logic qp_sens_valid;
+  logic signed [SENS_W-1:0] qp_sens;
+  logic qp_valid;
+  logic [QP_W-1:0] qp_frame_qp;
+  logic qp_done_q;
+  logic record_ready;
 
   logic alloc_ctx_req_valid_q;
   mrc_ctx_req_t alloc_ctx_req_q;
@@ -95,15 +124,16 @@ module mrc_alloc
   logic alloc_regs_job_done_valid_q;
   logic alloc_fit_job_done_valid_q;
 
-  // The budgets will use the remaining global fields.
   logic unused_inputs;
   assign unused_inputs = ^{regs_gcfg.min_frame_cycles, regs_gcfg.fb_timeout, regs_gcfg.mad_max,
                            regs_gcfg.vod_max, regs_gcfg.p0_max, regs_gcfg.block_cap,
-                           regs_gcfg.fallback_qp, regs_gcfg.def_model, job_q.gen};
+                           regs_gcfg.fallback_qp, regs_gcfg.def_model, job_q.gen,
+                           stream_word.valid};
 
+  assign is_start = (job_q.kind == JOB_START);
   assign slot_next = (ctx_phase == PHASE_BLK_WRITE);
+  assign data_arrival = (ctx_phase == PHASE_BLK_READ);
   assign stream_word = mrc_sstate_t'(ctx_alloc_rdata[$bits(mrc_sstate_t)-1:0]);
-  assign level_word = mrc_level_t'(ctx_alloc_rdata[$bits(mrc_level_t)-1:0]);
 
   // SHADOW SANITIZING
   always_comb begin
@@ -126,9 +156,12 @@ module mrc_alloc
   end
 
   // JOB SEQUENCE
+  // A start prepares records 0 and 1 from a zero budget state. A frame job
+  // charges frame f and prepares record f + 2.
   assign shadow_arrival = regs_alloc_shadow_rvalid &&
                           (state_q == ALLOC_SHADOW_WAIT ||
                            (state_q == ALLOC_SHADOW_REQ && regs_alloc_shadow_ready));
+  assign record_ready = budget_done_q && qp_done_q && !count_busy_q && !product_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,33 +192,47 @@ module mrc_alloc
         end
         ALLOC_READ_STREAM: begin
           if (slot_next) begin
-            state_q <= ALLOC_LOAD_STREAM;
+            state_q <= ALLOC_READ_LOW;
           end
         end
-        ALLOC_LOAD_STREAM: begin
-          if (ctx_phase == PHASE_BLK_READ) begin
+        ALLOC_READ_LOW: begin
+          if (slot_next) begin
+            state_q <= ALLOC_READ_HIGH;
+          end
+        end
+        ALLOC_READ_HIGH: begin
+          if (slot_next) begin
             state_q <= ALLOC_READ_LEVEL;
           end
         end
         ALLOC_READ_LEVEL: begin
           if (slot_next) begin
-            state_q <= ALLOC_WRITE_RECORD;
-          end
-        end
-        ALLOC_WRITE_RECORD: begin
-          if (record_write) begin
             state_q <= ALLOC_CLEAR_SUM;
           end
         end
         ALLOC_CLEAR_SUM: begin
           if (slot_next) begin
-            if (job_q.kind == JOB_START && first_record_q) begin
-              state_q <= ALLOC_READ_LEVEL;
-            end else if (job_q.kind == JOB_START) begin
-              state_q <= ALLOC_LEDGER;
-            end else begin
-              state_q <= ALLOC_FINISH;
-            end
+            state_q <= ALLOC_WAIT;
+          end
+        end
+        ALLOC_WAIT: begin
+          if (record_ready) begin
+            state_q <= ALLOC_WRITE_RECORD;
+          end
+        end
+        ALLOC_WRITE_RECORD: begin
+          if (slot_next) begin
+            state_q <= (is_start && !second_record_q) ? ALLOC_READ_LEVEL : ALLOC_WRITE_LOW;
+          end
+        end
+        ALLOC_WRITE_LOW: begin
+          if (slot_next) begin
+            state_q <= ALLOC_WRITE_HIGH;
+          end
+        end
+        ALLOC_WRITE_HIGH: begin
+          if (slot_next) begin
+            state_q <= is_start ? ALLOC_LEDGER : ALLOC_FINISH;
           end
         end
         ALLOC_LEDGER: begin
@@ -209,31 +256,64 @@ module mrc_alloc
     end
   end
 
-  // The start prepares frames 0 and 1, and frame job f prepares frame f + 2.
   always_ff @(posedge clk) begin
     if (state_q == ALLOC_IDLE && fit_alloc_job_valid) begin
-      first_record_q <= 1'b1;
-      record_frame_q <= (fit_alloc_job.kind == JOB_START) ? '0 : fit_alloc_job.frame + FRAME_W'(2);
-    end else if (state_q == ALLOC_CLEAR_SUM && slot_next) begin
-      first_record_q <= 1'b0;
-      record_frame_q <= record_frame_q + 1'b1;
+      second_record_q <= 1'b0;
+      record_frame_q  <= (fit_alloc_job.kind == JOB_START) ? '0 : fit_alloc_job.frame + FRAME_W'(2);
+    end else if (state_q == ALLOC_WRITE_RECORD && slot_next) begin
+      second_record_q <= 1'b1;
+      record_frame_q  <= record_frame_q + 1'b1;
+    end
+  end
+
+  // CONTEXT WORDS
+  // A read goes out in the alloc phase and its data is taken two cycles later,
+  // in the block read phase.
+  always_ff @(posedge clk) begin
+    if (shadow_arrival) begin
+      cfg_q <= shadow_clean;
+    end else if (data_arrival && read_kind_q == READ_STREAM) begin
+      cfg_q <= stream_word.cfg;
     end
   end
 
   always_ff @(posedge clk) begin
     if (shadow_arrival) begin
-      cfg_q <= shadow_clean;
-    end else if (state_q == ALLOC_LOAD_STREAM && ctx_phase == PHASE_BLK_READ) begin
-      cfg_q <= stream_word.cfg;
+      budget_lo_q <= '0;
+      budget_hi_q <= '0;
+    end else begin
+      if (data_arrival && read_kind_q == READ_LOW) begin
+        budget_lo_q <= mrc_budget_lo_t'(ctx_alloc_rdata[$bits(mrc_budget_lo_t)-1:0]);
+      end
+      if (data_arrival && read_kind_q == READ_HIGH) begin
+        budget_hi_q <= mrc_budget_hi_t'(ctx_alloc_rdata[$bits(mrc_budget_hi_t)-1:0]);
+      end
     end
   end
 
-  assign record_level = level_of_position(cfg_q.gop_log2, record_frame_q[3:0]);
+  assign level_arrival = data_arrival && (read_kind_q == READ_LEVEL);
+
+  always_ff @(posedge clk) begin
+    if (level_arrival) begin
+      level_word_q <= mrc_level_t'(ctx_alloc_rdata[$bits(mrc_level_t)-1:0]);
+    end
+  end
+
+  // The second record of a start goes on from the state the first one left.
+  assign record_lo = second_record_q ? budget_done_lo : budget_lo_q;
+  assign record_hi = second_record_q ? budget_done_hi : budget_hi_q;
+  assign record_level = level_of_position(cfg_q.gop_log2, record_lo.position);
+
+  always_ff @(posedge clk) begin
+    if (engine_start) begin
+      record_level_q <= record_level;
+    end
+  end
 
   // INITIAL QP THRESHOLDS
   // One multiplier walks the five thresholds of the stream's class, and the
   // compare runs a cycle behind it.
-  assign count_start = shadow_arrival || (state_q == ALLOC_LOAD_STREAM && ctx_phase == PHASE_BLK_READ);
+  assign count_start  = shadow_arrival || (data_arrival && read_kind_q == READ_STREAM);
   assign thresh_class = (cfg_q.res_class > LAST_CLASS) ? LAST_CLASS : cfg_q.res_class;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,34 +349,83 @@ module mrc_alloc
     end
   end
 
-  // RECORD
-  always_comb begin
-    qp_raw = FRAME_QP_W'(regs_gcfg.initqp_qp[thresh_met_q]);
-    if (record_level != '0) begin
-      qp_raw = qp_raw + FRAME_QP_W'(record_level) + 1'b1;
-    end
-    if (qp_raw < FRAME_QP_W'(cfg_q.qp_min)) begin
-      frame_qp = cfg_q.qp_min;
-    end else if (qp_raw > FRAME_QP_W'(cfg_q.qp_max)) begin
-      frame_qp = cfg_q.qp_max;
+  // BUDGET AND FRAME QP
+  // Both start with the level read. The QP side waits for the level word, and
+  // the budget side waits for its sensitivity before the target.
+  assign engine_start = (state_q == ALLOC_READ_LEVEL) && slot_next;
+
+  mrc_alloc_budget u_budget (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (engine_start),
+      .start_charge  (!is_start),
+      .start_bits    (job_q.bits),
+      .start_parity  (record_frame_q[0]),
+      .start_lo      (record_lo),
+      .start_hi      (record_hi),
+      .bits_per_frame(cfg_q.bits_per_frame),
+      .gop_log2      (cfg_q.gop_log2),
+      .hgops         (cfg_q.hgops),
+      .weight        (cfg_q.weight),
+      .sens_valid    (qp_sens_valid),
+      .sens          (qp_sens),
+      .target_valid  (budget_target_valid),
+      .target        (budget_target),
+      .done_valid    (budget_done_valid),
+      .done_lo       (budget_done_lo),
+      .done_hi       (budget_done_hi)
+  );
+
+  mrc_alloc_qp u_qp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_valid (engine_start),
+      .level_valid (level_arrival),
+      .level_word  (level_word_q),
+      .level       (record_level_q),
+      .qp_min      (cfg_q.qp_min),
+      .qp_max      (cfg_q.qp_max),
+      .blocks      (cfg_q.blocks),
+      .init_qp     (regs_gcfg.initqp_qp[thresh_met_q]),
+      .sens_valid  (qp_sens_valid),
+      .sens        (qp_sens),
+      .target_valid(budget_target_valid),
+      .target      (budget_target),
+      .qp_valid    (qp_valid),
+      .frame_qp    (qp_frame_qp)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget_done_q <= 1'b0;
+      qp_done_q     <= 1'b0;
+    end else if (engine_start) begin
+      budget_done_q <= 1'b0;
+      qp_done_q     <= 1'b0;
     end else begin
-      frame_qp = qp_raw[QP_W-1:0];
+      if (budget_done_valid) begin
+        budget_done_q <= 1'b1;
+      end
+      if (qp_valid) begin
+        qp_done_q <= 1'b1;
+      end
     end
   end
 
+  // RECORD
   always_comb begin
     record             = '0;
     record.valid       = 1'b1;
     record.frame       = record_frame_q;
-    record.target      = cfg_q.bits_per_frame;
-    record.frame_qp    = frame_qp;
+    record.target      = FBITS_W'(budget_target);
+    record.frame_qp    = qp_frame_qp;
     record.qp_min      = cfg_q.qp_min;
     record.qp_max      = cfg_q.qp_max;
     record.blocks      = cfg_q.blocks;
-    record.level       = record_level;
-    record.model       = level_word.model;
-    record.cprev_valid = level_word.cavg_valid;
-    record.cprev       = level_word.cavg;
+    record.level       = record_level_q;
+    record.model       = level_word_q.model;
+    record.cprev_valid = level_word_q.cavg_valid;
+    record.cprev       = level_word_q.cavg;
     record.buf_high    = cfg_q.buf_high;
     record.buf_low     = cfg_q.buf_low;
     record.buf_step    = cfg_q.buf_step;
@@ -311,19 +440,27 @@ module mrc_alloc
     sum_clear.frame = record_frame_q;
   end
 
-  assign record_write = (state_q == ALLOC_WRITE_RECORD) && slot_next && !count_busy_q &&
-                        !product_valid_q;
-
   // CTX REQUESTS
   // Requests are loaded in the block write phase and go out in the alloc phase.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_ctx_req_valid_q <= 1'b0;
+      read_kind_q           <= READ_NONE;
+    end else if (slot_next) begin
+      alloc_ctx_req_valid_q <= (state_q == ALLOC_WRITE_STREAM || state_q == ALLOC_READ_STREAM ||
+                                state_q == ALLOC_READ_LOW || state_q == ALLOC_READ_HIGH ||
+                                state_q == ALLOC_READ_LEVEL || state_q == ALLOC_CLEAR_SUM ||
+                                state_q == ALLOC_WRITE_RECORD || state_q == ALLOC_WRITE_LOW ||
+                                state_q == ALLOC_WRITE_HIGH);
+      case (state_q)
+        ALLOC_READ_STREAM: read_kind_q <= READ_STREAM;
+        ALLOC_READ_LOW:    read_kind_q <= READ_LOW;
+        ALLOC_READ_HIGH:   read_kind_q <= READ_HIGH;
+        ALLOC_READ_LEVEL:  read_kind_q <= READ_LEVEL;
+        default:           read_kind_q <= READ_NONE;
+      endcase
     end else begin
-      alloc_ctx_req_valid_q <= slot_next && (state_q == ALLOC_WRITE_STREAM ||
-                                             state_q == ALLOC_READ_STREAM ||
-                                             state_q == ALLOC_READ_LEVEL ||
-                                             state_q == ALLOC_CLEAR_SUM || record_write);
+      alloc_ctx_req_valid_q <= 1'b0;
     end
   end
 
@@ -342,9 +479,23 @@ module mrc_alloc
           alloc_ctx_req_q.bank <= BANK_STREAM;
           alloc_ctx_req_q.addr <= CTX_ADDR_W'(job_q.stream);
         end
+        ALLOC_READ_LOW: begin
+          alloc_ctx_req_q.bank <= BANK_BUDGET;
+          alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, 1'b0});
+        end
+        ALLOC_READ_HIGH: begin
+          alloc_ctx_req_q.bank <= BANK_BUDGET;
+          alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, 1'b1});
+        end
         ALLOC_READ_LEVEL: begin
           alloc_ctx_req_q.bank <= BANK_LEVEL;
           alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, record_level});
+        end
+        ALLOC_CLEAR_SUM: begin
+          alloc_ctx_req_q.write <= 1'b1;
+          alloc_ctx_req_q.bank  <= BANK_FSUM;
+          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, record_frame_q[0]});
+          alloc_ctx_req_q.wdata <= WORD_W'(sum_clear);
         end
         ALLOC_WRITE_RECORD: begin
           alloc_ctx_req_q.write <= 1'b1;
@@ -352,11 +503,17 @@ module mrc_alloc
           alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, record_frame_q[0]});
           alloc_ctx_req_q.wdata <= WORD_W'(record);
         end
-        ALLOC_CLEAR_SUM: begin
+        ALLOC_WRITE_LOW: begin
           alloc_ctx_req_q.write <= 1'b1;
-          alloc_ctx_req_q.bank  <= BANK_FSUM;
-          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, record_frame_q[0]});
-          alloc_ctx_req_q.wdata <= WORD_W'(sum_clear);
+          alloc_ctx_req_q.bank  <= BANK_BUDGET;
+          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, 1'b0});
+          alloc_ctx_req_q.wdata <= WORD_W'(budget_done_lo);
+        end
+        ALLOC_WRITE_HIGH: begin
+          alloc_ctx_req_q.write <= 1'b1;
+          alloc_ctx_req_q.bank  <= BANK_BUDGET;
+          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, 1'b1});
+          alloc_ctx_req_q.wdata <= WORD_W'(budget_done_hi);
         end
         default: begin
           alloc_ctx_req_q.bank <= BANK_STREAM;

@@ -1,0 +1,192 @@
+// Context phase, job hand-off, record and budget checks bound into mrc_alloc.
+module mrc_alloc_checker
+  import mrc_pkg::*;
+  import mrc_alloc_pkg::*;
+#(
+    parameter int unsigned JOB_CYCLES_MAX = 262  // longest frame job, hand-off to done
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic           [         1:0] ctx_phase,
+    input logic                          alloc_ctx_req_valid,
+    input mrc_ctx_req_t                  alloc_ctx_req,
+    input logic                          fit_alloc_job_valid,
+    input mrc_job_t                      fit_alloc_job,
+    input logic                          alloc_fit_job_ready,
+    input logic                          alloc_fit_job_done_valid,
+    input logic           [STREAM_W-1:0] alloc_fit_job_done_stream,
+    input logic                          budget_done_valid,
+    input mrc_budget_lo_t                budget_done_lo,
+    input logic                          share_write,
+    input logic           [ LEVEL_W-1:0] share_level,
+    input logic                          adjust_valid,
+    input logic           [ LEVEL_W-1:0] adjust_level,
+    input logic           [ LEVEL_W-1:0] record_level
+);
+
+  // Assertions start one cycle after reset release, because at the release
+  // edge the sampled values still come from reset.
+  logic armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
+
+  // JOB TRACKING
+  logic handoff;
+  logic busy_q;
+  mrc_job_t job_q;
+  int unsigned cycles_q;
+  longint unsigned frame_jobs_q;
+  longint unsigned frame_cycles_q;
+  int unsigned longest_q;
+
+  mrc_fparam_t written_record;
+
+  assign handoff = fit_alloc_job_valid && alloc_fit_job_ready;
+  assign written_record = mrc_fparam_t'(alloc_ctx_req.wdata[$bits(mrc_fparam_t)-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q   <= 1'b0;
+      cycles_q <= 0;
+    end else if (handoff) begin
+      busy_q   <= 1'b1;
+      cycles_q <= 1;
+    end else if (alloc_fit_job_done_valid) begin
+      busy_q <= 1'b0;
+    end else if (busy_q) begin
+      cycles_q <= cycles_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      job_q <= fit_alloc_job;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_jobs_q   <= 0;
+      frame_cycles_q <= 0;
+      longest_q      <= 0;
+    end else if (alloc_fit_job_done_valid && busy_q && job_q.kind == JOB_FRAME) begin
+      frame_jobs_q   <= frame_jobs_q + 1;
+      frame_cycles_q <= frame_cycles_q + longint'(cycles_q);
+      if (cycles_q > longest_q) begin
+        longest_q <= cycles_q;
+      end
+    end
+  end
+
+  final begin
+    if (frame_jobs_q != 0) begin
+      $display("mrc_alloc_checker: %0d frame jobs, %0d cycles on average, %0d at most",
+               frame_jobs_q, frame_cycles_q / frame_jobs_q, longest_q);
+    end
+  end
+
+  // HAND-OFF AND COMPLETION
+  assert property (@(posedge clk) disable iff (!armed_q)
+      handoff |-> !busy_q || alloc_fit_job_done_valid)
+  else $error("mrc_alloc_checker: job taken while another is in work");
+
+  assert property (@(posedge clk) disable iff (!armed_q) alloc_fit_job_done_valid |-> busy_q)
+  else $error("mrc_alloc_checker: job done without a job in work");
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      alloc_fit_job_done_valid |-> alloc_fit_job_done_stream == job_q.stream)
+  else
+    $error(
+        "mrc_alloc_checker: done for stream %0d, job of stream %0d",
+        alloc_fit_job_done_stream,
+        job_q.stream
+    );
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      busy_q && job_q.kind == JOB_FRAME |-> cycles_q <= JOB_CYCLES_MAX)
+  else
+    $error(
+        "mrc_alloc_checker: job of stream %0d frame %0d runs past %0d cycles",
+        job_q.stream,
+        job_q.frame,
+        JOB_CYCLES_MAX
+    );
+
+  // CONTEXT ACCESS
+  assert property (@(posedge clk) disable iff (!armed_q)
+      alloc_ctx_req_valid |-> ctx_phase == PHASE_ALLOC)
+  else $error("mrc_alloc_checker: context request outside the alloc phase");
+
+  assert property (@(posedge clk) disable iff (!armed_q) alloc_ctx_req_valid |-> busy_q)
+  else $error("mrc_alloc_checker: context request without a job");
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      alloc_ctx_req_valid && alloc_ctx_req.write && alloc_ctx_req.bank == BANK_FPARAM &&
+      job_q.kind == JOB_FRAME
+      |-> alloc_ctx_req.addr == CTX_ADDR_W'({job_q.stream, job_q.frame[0]}) &&
+          written_record.frame == job_q.frame + FRAME_W'(2))
+  else
+    $error(
+        "mrc_alloc_checker: job of stream %0d frame %0d writes another record",
+        job_q.stream,
+        job_q.frame
+    );
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      alloc_ctx_req_valid && alloc_ctx_req.bank == BANK_BUDGET
+      |-> alloc_ctx_req.addr[CTX_ADDR_W-1:1] == (CTX_ADDR_W - 1)'(job_q.stream))
+  else $error("mrc_alloc_checker: budget access to a stream without a job");
+
+  // BUDGET STATE
+  // Level indices select among five entries, so 5 to 7 must never occur.
+  assert property (@(posedge clk) disable iff (!armed_q)
+      budget_done_valid |-> 32'(record_level) < NUM_LEVELS)
+  else $error("mrc_alloc_checker: record level %0d out of range", record_level);
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      adjust_valid |-> 32'(adjust_level) < NUM_LEVELS)
+  else $error("mrc_alloc_checker: level budget %0d out of range", adjust_level);
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      share_write |-> 32'(share_level) < NUM_LEVELS)
+  else $error("mrc_alloc_checker: HGOP split level %0d out of range", share_level);
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      share_write && adjust_valid |-> share_level != adjust_level)
+  else $error("mrc_alloc_checker: HGOP split and spend write level %0d at once", share_level);
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      budget_done_valid |-> budget_done_lo.left[0] <= LEFT_W'(1) &&
+                            budget_done_lo.left[1] <= LEFT_W'(1) &&
+                            budget_done_lo.left[2] <= LEFT_W'(2) &&
+                            budget_done_lo.left[3] <= LEFT_W'(4) &&
+                            budget_done_lo.left[4] <= LEFT_W'(8))
+  else $error("mrc_alloc_checker: more frames left in a level than an HGOP holds");
+
+endmodule
+
+bind mrc_alloc mrc_alloc_checker u_mrc_alloc_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ctx_phase                (ctx_phase),
+    .alloc_ctx_req_valid      (alloc_ctx_req_valid),
+    .alloc_ctx_req            (alloc_ctx_req),
+    .fit_alloc_job_valid      (fit_alloc_job_valid),
+    .fit_alloc_job            (fit_alloc_job),
+    .alloc_fit_job_ready      (alloc_fit_job_ready),
+    .alloc_fit_job_done_valid (alloc_fit_job_done_valid),
+    .alloc_fit_job_done_stream(alloc_fit_job_done_stream),
+    .budget_done_valid        (budget_done_valid),
+    .budget_done_lo           (budget_done_lo),
+    .share_write              (u_budget.share_write),
+    .share_level              (u_budget.share_level_q),
+    .adjust_valid             (u_budget.adjust_valid),
+    .adjust_level             (u_budget.adjust_level),
+    .record_level             (u_budget.level_q)
+);

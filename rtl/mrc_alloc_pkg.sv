@@ -1,0 +1,27 @@
+// Budget state of a stream, kept as two words of the budgets bank.
+package mrc_alloc_pkg;
+  import mrc_pkg::*;
+
+  localparam int unsigned BUDGET_W = 46;  // P and Rem, signed, magnitude below 2^45
+  localparam int unsigned TARGET_W = 31;  // frame target, 0 to 2^31 - 1
+  localparam int unsigned LEFT_W = 4;  // frames of a level left in the HGOP, 0 to 8
+  localparam int unsigned SENS_W = 16;  // log2 sensitivity, s7.8
+  localparam int unsigned POSITION_W = 4;
+  localparam int unsigned BEGUN_W = 2;
+
+  // Half 0, word {stream, 0}
+  typedef struct packed {
+    logic signed [BUDGET_W-1:0] period;  // P
+    logic [1:0][TARGET_W-1:0] pending;  // Tpend by frame bit 0
+    logic [NUM_LEVELS-1:0][LEFT_W-1:0] left;
+    logic [NUM_LEVELS-1:0][SENS_W-1:0] sens_avg;  // Javg
+    logic [NUM_LEVELS-1:0] seeded;
+    logic [BEGUN_W-1:0] hgops_begun;
+    logic [POSITION_W-1:0] position;  // of the next record to prepare
+    logic [HGOPS_W-1:0] hgop;  // HGOP index of the next record
+  } mrc_budget_lo_t;
+
+  // Half 1, word {stream, 1}
+  typedef struct packed {logic [NUM_LEVELS-1:0][BUDGET_W-1:0] remaining;} mrc_budget_hi_t;
+
+endpackage
