@@ -283,6 +283,17 @@ module mrc_ledger
         alloc_ledger_cfg.stream == STREAM_W'(stream);
     assign stream_wb[stream] = served_wb_valid_q && served_wb_q.stream == STREAM_W'(stream);
 
+    logic [FBITS_W-1:0] fb_delta;
+
+    always_comb begin
+      fb_delta = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (hit_s3[stream][port]) begin
+          fb_delta |= delta_s3[port];
+        end
+      end
+    end
+
     mrc_ledger_stream #(
         .NUM_PORTS(NUM_PORTS)
     ) u_stream (
@@ -300,7 +311,7 @@ module mrc_ledger
         .fb_slot         (slot_s3),
         .fb_bits         (bits_s3),
         .fb_alloc        (alloc_s3),
-        .fb_delta        (delta_s3),
+        .fb_delta        (fb_delta),
         .wb_valid        (stream_wb[stream]),
         .wb_slot         (served_wb_q.slot),
         .wb_alloc        (served_wb_q.alloc),

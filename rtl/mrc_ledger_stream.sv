@@ -24,7 +24,7 @@ module mrc_ledger_stream
     input logic [NUM_PORTS-1:0]              fb_slot,
     input logic [NUM_PORTS-1:0][ BITS_W-1:0] fb_bits,
     input logic [NUM_PORTS-1:0][ALLOC_W-1:0] fb_alloc,
-    input logic [NUM_PORTS-1:0][FBITS_W-1:0] fb_delta,
+    input logic [  FBITS_W-1:0]              fb_delta,  // bits minus allocation of the hit port
 
     // Served writeback
     input logic               wb_valid,
@@ -90,7 +90,6 @@ module mrc_ledger_stream
   logic fb_sel_slot;
   logic [BITS_W-1:0] fb_sel_bits;
   logic [ALLOC_W-1:0] fb_sel_alloc;
-  logic [FBITS_W-1:0] fb_sel_delta;
   logic closing_slot;
   logic timer_hit;
   logic timeout_fire;
@@ -104,13 +103,11 @@ module mrc_ledger_stream
     fb_sel_slot  = 1'b0;
     fb_sel_bits  = '0;
     fb_sel_alloc = '0;
-    fb_sel_delta = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (fb_hit[port]) begin
         fb_sel_slot |= fb_slot[port];
         fb_sel_bits |= fb_bits[port];
         fb_sel_alloc |= fb_alloc[port];
-        fb_sel_delta |= fb_delta[port];
       end
     end
   end
@@ -154,7 +151,7 @@ module mrc_ledger_stream
 
       if (slot_fb_hit[slot]) begin
         slot_d[slot].committed  = slot_q[slot].committed + FBITS_W'(fb_sel_bits);
-        slot_d[slot].correction = slot_q[slot].correction + fb_sel_delta;
+        slot_d[slot].correction = slot_q[slot].correction + fb_delta;
       end
       if (slot_fb_hit[slot] || slot_wb_hit[slot]) begin
         slot_d[slot].outstanding = slot_q[slot].outstanding + BLOCK_W'(slot_wb_hit[slot]) -
