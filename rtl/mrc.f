@@ -17,6 +17,14 @@ rtl/mrc_ledger_pool.sv
 rtl/mrc_ledger_stream.sv
 rtl/mrc_ledger.sv
 rtl/mrc_div_iter.sv
+rtl/mrc_fit_ratio.sv
+rtl/mrc_fit_predict.sv
+rtl/mrc_fit_terms.sv
+rtl/mrc_fit_zpass.sv
+rtl/mrc_fit_sigma_pass.sv
+rtl/mrc_fit_engine.sv
+rtl/mrc_fit_average.sv
+rtl/mrc_fit_queue.sv
 rtl/mrc_fit.sv
 rtl/mrc_alloc_budget.sv
 rtl/mrc_alloc_qp.sv

@@ -1,4 +1,4 @@
-// Frame-end job queue, frame completion wait and per-level frame statistics.
+// Frame-end job queue, frame statistics, history and the model fit of each job.
 module mrc_fit
   import mrc_pkg::*;
 #(
@@ -38,25 +38,17 @@ module mrc_fit
     input  logic     [STREAM_W-1:0] alloc_fit_job_done_stream
 );
 
-  // The queue holds one stream mask per frame-end transfer or stream start.
-  // Every entry carries at least one pending job and a stream has at most one,
-  // so NUM_STREAMS entries are enough and one register-file macro is plenty.
-  localparam int unsigned QUEUE_DEPTH = 128;
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned QUEUE_FILL_W = QUEUE_PTR_W + 1;
   localparam int unsigned PICK_W = $clog2(NUM_STREAMS);
 
-  // DIVIDER WIDTHS
-  localparam int unsigned SCALED_W = 4;  // u.4 averages
-  localparam int unsigned SUM_QP_W = QP_W + BLOCK_W;
-  localparam int unsigned SUM_MAD_W = MAD_W + BLOCK_W;
-  localparam int unsigned SUM_VOD_W = VOD_W + BLOCK_W;
-  localparam int unsigned BITS_DIV_W = FBITS_W + SCALED_W;
-  localparam int unsigned QP_DIV_W = SUM_QP_W + SCALED_W;
   localparam int unsigned BITS_AVG_W = 24;
-  localparam int unsigned QP_AVG_W = 10;
+
+  // FIT TERM WIDTHS
+  localparam int unsigned FIT_S_W = BITS_AVG_W;
+  localparam int unsigned FIT_A_W = 27;
+  localparam int unsigned FIT_B_W = 23;
 
   localparam logic [4:0] HIST_FULL = 5'(HISTORY_DEPTH);
+  localparam logic [3:0] OLDER_MAX = 4'(HISTORY_DEPTH - 1);
   localparam logic [LEVEL_W-1:0] LAST_LEVEL = LEVEL_W'(NUM_LEVELS - 1);
 
   typedef enum logic [3:0] {
@@ -66,206 +58,165 @@ module mrc_fit
     FIT_READ_STREAM,
     FIT_READ_SUM,
     FIT_READ_LEVEL,
-    FIT_DIVIDE,
-    FIT_WRITE_LEVEL,
+    FIT_WAIT_LEVEL,
+    FIT_READ_HIST,
+    FIT_WRITE_HIST,
+    FIT_FILL,
     FIT_INIT_LEVELS,
-    FIT_HANDOFF
+    FIT_QUEUE
   } fit_state_e;
 
-  // The timestamp and most global fields are kept on the ports for the model fit.
+  typedef enum logic [1:0] {
+    BACK_IDLE,
+    BACK_FIT,
+    BACK_WRITE_LEVEL,
+    BACK_HANDOFF
+  } back_state_e;
+
+  typedef enum logic [1:0] {
+    READ_STREAM,
+    READ_SUM,
+    READ_LEVEL,
+    READ_HIST
+  } read_kind_e;
+
+  // The timestamp and most global fields are kept on the ports for later use.
   logic unused_inputs;
   assign unused_inputs = ^{regs_timestamp, regs_gcfg.min_frame_cycles, regs_gcfg.fb_timeout,
                            regs_gcfg.mad_max, regs_gcfg.vod_max, regs_gcfg.p0_max,
                            regs_gcfg.block_cap, regs_gcfg.fallback_qp, regs_gcfg.initqp_thresh,
                            regs_gcfg.initqp_qp, ledger_fit_slot.timed_out, ledger_fit_slot.frame};
 
-  logic [NUM_STREAMS-1:0] start_onehot;
   logic [NUM_STREAMS-1:0] push_mask;
-  logic push_valid;
-
-  mrc_job_kind_e job_kind_q[NUM_STREAMS];
-  logic [FRAME_W-1:0] job_frame_q[NUM_STREAMS];
-  logic [GEN_W-1:0] job_gen_q[NUM_STREAMS];
-
-  logic [QUEUE_PTR_W-1:0] queue_write_ptr_q;
-  logic [QUEUE_PTR_W-1:0] queue_read_ptr_q;
-  logic [QUEUE_FILL_W-1:0] queue_fill_q;
-  logic queue_read;
-  logic queue_read_q;
-  logic [NUM_STREAMS-1:0] queue_rdata;
-
-  logic head_valid_q;
-  logic [NUM_STREAMS-1:0] head_mask_q;
-  logic [PICK_W-1:0] head_lowest;
-  logic [NUM_STREAMS-1:0] head_rest;
-  logic pick_valid_q;
-  logic [PICK_W-1:0] pick_stream_q;
-  logic pick_load;
+  logic pick_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only.
+  logic [PICK_W-1:0] pick_stream;
+  logic [7:0] queue_fill;
+  // verilator lint_on UNUSEDSIGNAL
+  mrc_job_t pick_job;
   logic pick_take;
 
+  // Front end: ledger poll, reads, averages, history and buffer fill
   fit_state_e state_q;
   mrc_job_t job_q;
   logic job_stale;
   logic job_drop;
   logic slot_next;
+  logic front_slot;
   logic query_sent_q;
   logic signed [FBITS_W-1:0] frame_bits_q;
   logic [LEVEL_W-1:0] level_q;
   logic [LEVEL_W-1:0] init_level_q;
+  logic [1:0] read_valid_q;
+  read_kind_e read_kind_q[2];
+  logic [3:0] read_entry_q[2];
+  read_kind_e request_kind_q;
+  logic [3:0] request_entry_q;
+  logic read_arrival;
+  logic sum_usable_q;
+  mrc_level_t level_word_q;
+  logic [3:0] older_q;  // older history entries in the fit, 0 to 15
+  logic [3:0] hist_index_q;
+  logic hist_reads_done;
+  logic [4:0] filled_q;
+  logic front_half_q;
+  logic hist_write;
+  logic transfer;
 
   // verilator lint_off UNUSEDSIGNAL
   // Each context word is read for a few of its fields only.
   mrc_sstate_t stream_word;
   mrc_fsum_t sum_word;
   // verilator lint_on UNUSEDSIGNAL
-  mrc_level_t level_word;
+  mrc_level_t level_read;
   mrc_level_t level_init;
   mrc_level_t level_update;
   mrc_hist_t hist_entry;
+  mrc_hist_t hist_read_entry;
   logic sum_usable;
-  logic [CTX_ADDR_W-1:0] hist_addr;
+  logic [CTX_ADDR_W-1:0] hist_base;
+  logic [3:0] hist_slot;
 
   logic divide_start;
-  logic [BITS_DIV_W-1:0] bits_dividend;
-  logic [SUMC_W-1:0] cavg_quotient;
-  logic [BITS_DIV_W-1:0] bits_quotient;
-  logic [QP_DIV_W-1:0] qp_quotient;
-  logic [SUM_MAD_W-1:0] mad_quotient;
-  logic [SUM_VOD_W-1:0] vod_quotient;
-  logic [4:0] divider_busy;
+  logic average_busy;
+  logic [C_W-1:0] cavg;
+
+  // Terms and engine
+  logic terms_valid;
+  logic [4:0] terms_addr;
+  mrc_hist_t terms_entry;
+  logic fill_valid;
+  logic [4:0] fill_addr;
+  logic [FIT_S_W-1:0] fill_bits;
+  logic [FIT_A_W-1:0] fill_a;
+  logic [FIT_B_W-1:0] fill_b;
+  logic [MAD_W-1:0] fill_mad;
+  logic [VOD_W-1:0] fill_vod;
+  logic engine_start;
+  logic engine_busy;
+  logic engine_done;
+  logic engine_fitted;
+  mrc_model_t engine_model;
+  logic [4:0] engine_fits;
+  logic [MAD_W-1:0] engine_mad_pred;
+  logic [VOD_W-1:0] engine_vod_pred;
+
+  // Back end: fit, level write and hand-off, one job behind the front end
+  back_state_e back_state_q;
+  mrc_job_t back_job_q;
+  logic [LEVEL_W-1:0] back_level_q;
+  mrc_level_t back_word_q;
+  logic back_write;
 
   logic fit_ctx_req_valid_q;
   mrc_ctx_req_t fit_ctx_req_q;
+  logic front_request;
   logic fit_ledger_query_valid_q;
   logic fit_alloc_job_valid_q;
   mrc_job_t fit_alloc_job_q;
   logic handoff_load;
   logic [NUM_STREAMS-1:0] busy_q;
 
-  // QUEUE ENTRY
-  // A start and a frame-end mask of the same cycle share one entry, because
-  // they name different streams and only the ascending order matters.
-  always_comb begin
-    start_onehot = '0;
-    if (regs_fit_start_valid && 32'(regs_fit_start_stream) < NUM_STREAMS) begin
-      start_onehot[PICK_W'(regs_fit_start_stream)] = 1'b1;
-    end
-  end
-
-  assign push_mask  = (regs_fe_valid ? regs_fe_mask : '0) | start_onehot;
-  assign push_valid = (push_mask != '0);
-
-  // PER-STREAM JOB DESCRIPTORS
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_job
-    always_ff @(posedge clk) begin
-      if (push_mask[s]) begin
-        job_kind_q[s]  <= start_onehot[s] ? JOB_START : JOB_FRAME;
-        job_frame_q[s] <= start_onehot[s] ? '0 : regs_stream_frame[s];
-        job_gen_q[s]   <= regs_stream_gen[s];
-      end
-    end
-  end
-
-  // MASK QUEUE
-  // A mask is read only into an empty head register, and only after the cycle
-  // that wrote it, so the same-address read of the macro never happens.
-  assign queue_read = (queue_fill_q != '0) && !head_valid_q && !queue_read_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_write_ptr_q <= '0;
-      queue_read_ptr_q  <= '0;
-      queue_fill_q      <= '0;
-      queue_read_q      <= 1'b0;
-    end else begin
-      queue_read_q <= queue_read;
-      if (push_valid) begin
-        queue_write_ptr_q <= queue_write_ptr_q + 1'b1;
-      end
-      if (queue_read) begin
-        queue_read_ptr_q <= queue_read_ptr_q + 1'b1;
-      end
-      if (push_valid != queue_read) begin
-        queue_fill_q <= push_valid ? queue_fill_q + 1'b1 : queue_fill_q - 1'b1;
-      end
-    end
-  end
-
-  mrc_ram_1r1w #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(NUM_STREAMS)
-  ) u_queue_ram (
-      .clk  (clk),
-      .re   (queue_read),
-      .raddr(queue_read_ptr_q),
-      .rdata(queue_rdata),
-      .we   (push_valid),
-      .waddr(queue_write_ptr_q),
-      .wdata(push_mask)
+  // JOB QUEUE
+  mrc_fit_queue #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_queue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_stream_gen      (regs_stream_gen),
+      .regs_stream_frame    (regs_stream_frame),
+      .regs_fe_valid        (regs_fe_valid),
+      .regs_fe_mask         (regs_fe_mask),
+      .regs_fit_start_valid (regs_fit_start_valid),
+      .regs_fit_start_stream(regs_fit_start_stream),
+      .push_mask            (push_mask),
+      .pick_valid           (pick_valid),
+      .pick_stream          (pick_stream),
+      .pick_job             (pick_job),
+      .pick_take            (pick_take),
+      .queue_fill           (queue_fill)
   );
 
-  // EXPANSION
-  // Lowest set stream by halving, so the encoder is log-depth.
-  always_comb begin
-    logic [NUM_STREAMS-1:0] remaining;
-    remaining   = head_mask_q;
-    head_lowest = '0;
-    for (int level = PICK_W - 1; level >= 0; level--) begin
-      if ((remaining & ((NUM_STREAMS'(1) << (1 << level)) - 1'b1)) == '0) begin
-        head_lowest[level] = 1'b1;
-        remaining          = remaining >> (1 << level);
-      end
-    end
-  end
-
-  always_comb begin
-    head_rest = head_mask_q;
-    head_rest[head_lowest] = 1'b0;
-  end
-
-  assign pick_take = pick_valid_q && (state_q == FIT_IDLE);
-  assign pick_load = head_valid_q && (!pick_valid_q || pick_take);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q <= 1'b0;
-      pick_valid_q <= 1'b0;
-    end else begin
-      if (queue_read_q) begin
-        head_valid_q <= 1'b1;
-      end else if (pick_load && head_rest == '0) begin
-        head_valid_q <= 1'b0;
-      end
-      if (pick_load) begin
-        pick_valid_q <= 1'b1;
-      end else if (pick_take) begin
-        pick_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_read_q) begin
-      head_mask_q <= queue_rdata;
-    end else if (pick_load) begin
-      head_mask_q <= head_rest;
-    end
-    if (pick_load) begin
-      pick_stream_q <= head_lowest;
-    end
-  end
+  assign pick_take = pick_valid && (state_q == FIT_IDLE);
 
   // JOB SEQUENCE
+  // The level write of the back end takes the ctx slot when both want it.
   assign slot_next = (ctx_phase == PHASE_ALLOC);
+  assign back_write = (back_state_q == BACK_WRITE_LEVEL);
+  assign front_slot = slot_next && !back_write;
   assign job_stale = (job_q.gen != regs_stream_gen[PICK_W'(job_q.stream)]);
   assign job_drop = (state_q == FIT_CHECK || state_q == FIT_POLL) && job_stale;
 
   assign stream_word = mrc_sstate_t'(ctx_fit_rdata[$bits(mrc_sstate_t)-1:0]);
   assign sum_word = mrc_fsum_t'(ctx_fit_rdata[$bits(mrc_fsum_t)-1:0]);
-  assign level_word = mrc_level_t'(ctx_fit_rdata[$bits(mrc_level_t)-1:0]);
+  assign hist_read_entry = mrc_hist_t'(ctx_fit_rdata[$bits(mrc_hist_t)-1:0]);
+  assign level_read = mrc_level_t'(ctx_fit_rdata[$bits(mrc_level_t)-1:0]);
   assign sum_usable = sum_word.valid && (sum_word.frame == job_q.frame) && (sum_word.count != '0);
 
-  assign handoff_load = (state_q == FIT_HANDOFF) && (!fit_alloc_job_valid_q || alloc_fit_job_ready);
+  assign hist_reads_done = (hist_index_q == older_q);
+  assign hist_write = front_slot && (state_q == FIT_WRITE_HIST) && !average_busy;
+  assign transfer = (state_q == FIT_QUEUE) && (back_state_q == BACK_IDLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,37 +245,47 @@ module mrc_fit
           end
         end
         FIT_READ_STREAM: begin
-          if (slot_next) begin
+          if (front_slot) begin
             state_q <= FIT_READ_SUM;
           end
         end
         FIT_READ_SUM: begin
-          if (slot_next) begin
+          if (front_slot) begin
             state_q <= FIT_READ_LEVEL;
           end
         end
         FIT_READ_LEVEL: begin
-          if (slot_next) begin
-            state_q <= divider_busy[0] ? FIT_DIVIDE : FIT_HANDOFF;
+          if (front_slot) begin
+            state_q <= FIT_WAIT_LEVEL;
           end
         end
-        FIT_DIVIDE: begin
-          if (slot_next && divider_busy == '0) begin
-            state_q <= FIT_WRITE_LEVEL;
+        FIT_WAIT_LEVEL: begin
+          if (read_arrival && read_kind_q[1] == READ_LEVEL) begin
+            state_q <= sum_usable_q ? FIT_READ_HIST : FIT_QUEUE;
           end
         end
-        FIT_WRITE_LEVEL: begin
-          if (slot_next) begin
-            state_q <= FIT_HANDOFF;
+        FIT_READ_HIST: begin
+          if (hist_reads_done) begin
+            state_q <= FIT_WRITE_HIST;
+          end
+        end
+        FIT_WRITE_HIST: begin
+          if (hist_write) begin
+            state_q <= FIT_FILL;
+          end
+        end
+        FIT_FILL: begin
+          if (filled_q == 5'(older_q) + 5'd1) begin
+            state_q <= FIT_QUEUE;
           end
         end
         FIT_INIT_LEVELS: begin
-          if (slot_next && init_level_q == LAST_LEVEL) begin
-            state_q <= FIT_HANDOFF;
+          if (front_slot && init_level_q == LAST_LEVEL) begin
+            state_q <= FIT_QUEUE;
           end
         end
-        FIT_HANDOFF: begin
-          if (handoff_load) begin
+        FIT_QUEUE: begin
+          if (transfer) begin
             state_q <= FIT_IDLE;
           end
         end
@@ -337,11 +298,7 @@ module mrc_fit
 
   always_ff @(posedge clk) begin
     if (pick_take) begin
-      job_q.kind   <= job_kind_q[pick_stream_q];
-      job_q.stream <= STREAM_W'(pick_stream_q);
-      job_q.frame  <= job_frame_q[pick_stream_q];
-      job_q.gen    <= job_gen_q[pick_stream_q];
-      job_q.bits   <= '0;
+      job_q <= pick_job;
     end
   end
 
@@ -351,19 +308,54 @@ module mrc_fit
     end
   end
 
-  // The stream word of the first read arrives in the phase before the frame
-  // sum read is issued, which is the only cycle it can be taken.
   always_ff @(posedge clk) begin
-    if (state_q == FIT_READ_SUM && ctx_phase == PHASE_BLK_WRITE) begin
+    if (state_q == FIT_CHECK) begin
+      init_level_q <= '0;
+    end else if (state_q == FIT_INIT_LEVELS && front_slot) begin
+      init_level_q <= init_level_q + 1'b1;
+    end
+  end
+
+  // READ RETURNS
+  // Every read is tagged when it goes out, and its word is taken when the tag
+  // comes out of the two-cycle pipe, whatever the state is by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= '0;
+    end else begin
+      read_valid_q <= {read_valid_q[0], fit_ctx_req_valid_q && !fit_ctx_req_q.write};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fit_ctx_req_valid_q) begin
+      read_kind_q[0]  <= request_kind_q;
+      read_entry_q[0] <= request_entry_q;
+    end
+    if (read_valid_q[0]) begin
+      read_kind_q[1]  <= read_kind_q[0];
+      read_entry_q[1] <= read_entry_q[0];
+    end
+  end
+
+  assign read_arrival = read_valid_q[1];
+
+  always_ff @(posedge clk) begin
+    if (read_arrival && read_kind_q[1] == READ_STREAM) begin
       level_q <= level_of_position(stream_word.cfg.gop_log2, job_q.frame[3:0]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == FIT_CHECK) begin
-      init_level_q <= '0;
-    end else if (state_q == FIT_INIT_LEVELS && slot_next) begin
-      init_level_q <= init_level_q + 1'b1;
+    if (read_arrival && read_kind_q[1] == READ_SUM) begin
+      sum_usable_q <= sum_usable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_arrival && read_kind_q[1] == READ_LEVEL) begin
+      level_word_q <= level_read;
+      older_q      <= (level_read.hist_count >= HIST_FULL) ? OLDER_MAX : 4'(level_read.hist_count);
     end
   end
 
@@ -384,119 +376,198 @@ module mrc_fit
   assign fit_ledger_query_frame = job_q.frame;
 
   // AVERAGES
-  // All five divisions start together when the frame sum word arrives and
-  // share the block count as divisor.
-  assign divide_start = (state_q == FIT_READ_LEVEL) && (ctx_phase == PHASE_BLK_WRITE) && sum_usable;
-  assign bits_dividend = frame_bits_q[FBITS_W-1] ? '0 : {frame_bits_q, SCALED_W'(0)};
+  // The divisions start when the frame sum word arrives.
+  assign divide_start = read_arrival && (read_kind_q[1] == READ_SUM) && sum_usable;
 
-  mrc_div_iter #(
-      .DIVIDEND_W(SUMC_W),
-      .DIVISOR_W (BLOCK_W)
-  ) u_cavg_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (divide_start),
-      .start_dividend(sum_word.sum_c),
-      .start_divisor (sum_word.count),
-      .busy          (divider_busy[0]),
-      .quotient      (cavg_quotient)
+  mrc_fit_average u_average (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(divide_start),
+      .start_sums (sum_word),
+      .start_bits (frame_bits_q),
+      .busy       (average_busy),
+      .hist_entry (hist_entry),
+      .cavg       (cavg)
   );
 
-  mrc_div_iter #(
-      .DIVIDEND_W(BITS_DIV_W),
-      .DIVISOR_W (BLOCK_W)
-  ) u_bits_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (divide_start),
-      .start_dividend(bits_dividend),
-      .start_divisor (sum_word.count),
-      .busy          (divider_busy[1]),
-      .quotient      (bits_quotient)
-  );
-
-  mrc_div_iter #(
-      .DIVIDEND_W(QP_DIV_W),
-      .DIVISOR_W (BLOCK_W)
-  ) u_qp_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (divide_start),
-      .start_dividend({sum_word.sum_qp, SCALED_W'(0)}),
-      .start_divisor (sum_word.count),
-      .busy          (divider_busy[2]),
-      .quotient      (qp_quotient)
-  );
-
-  mrc_div_iter #(
-      .DIVIDEND_W(SUM_MAD_W),
-      .DIVISOR_W (BLOCK_W)
-  ) u_mad_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (divide_start),
-      .start_dividend(sum_word.sum_mad),
-      .start_divisor (sum_word.count),
-      .busy          (divider_busy[3]),
-      .quotient      (mad_quotient)
-  );
-
-  mrc_div_iter #(
-      .DIVIDEND_W(SUM_VOD_W),
-      .DIVISOR_W (BLOCK_W)
-  ) u_vod_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (divide_start),
-      .start_dividend(sum_word.sum_vod),
-      .start_divisor (sum_word.count),
-      .busy          (divider_busy[4]),
-      .quotient      (vod_quotient)
-  );
-
-  // HISTORY ENTRY AND LEVEL UPDATE
-  // Averages of consistent sums always fit their fields. The quotients still
-  // saturate so that a bad frame total cannot wrap into a small value.
   always_comb begin
-    hist_entry = '0;
-    hist_entry.valid = 1'b1;
-    hist_entry.bits_avg = (bits_quotient >> BITS_AVG_W) != '0 ? '1 : bits_quotient[BITS_AVG_W-1:0];
-    hist_entry.qp_avg = (qp_quotient >> QP_AVG_W) != '0 ? '1 : qp_quotient[QP_AVG_W-1:0];
-    hist_entry.mad_avg = (mad_quotient >> MAD_W) != '0 ? '1 : mad_quotient[MAD_W-1:0];
-    hist_entry.vod_avg = (vod_quotient >> VOD_W) != '0 ? '1 : vod_quotient[VOD_W-1:0];
-  end
-
-  // The level word read last is still held in the read data register,
-  // because the fit issues no other read before both writes.
-  always_comb begin
-    level_update = level_word;
-    level_update.cavg = (cavg_quotient >> C_W) != '0 ? '1 : cavg_quotient[C_W-1:0];
+    level_update = level_word_q;
+    level_update.cavg = cavg;
     level_update.cavg_valid = 1'b1;
-    level_update.hist_next = level_word.hist_next + 1'b1;
-    level_update.hist_count = (level_word.hist_count >= HIST_FULL) ? HIST_FULL :
-                              level_word.hist_count + 1'b1;
+    level_update.hist_next = level_word_q.hist_next + 1'b1;
+    level_update.hist_count = (level_word_q.hist_count >= HIST_FULL) ? HIST_FULL :
+                              level_word_q.hist_count + 1'b1;
+    level_update.qp_last = hist_entry.qp_avg;
   end
 
   always_comb begin
     level_init = '0;
-    level_init.model = mrc_model_t'(regs_gcfg.def_model[init_level_q]);
+    if (init_level_q <= LAST_LEVEL) begin
+      level_init.model = mrc_model_t'(regs_gcfg.def_model[init_level_q]);
+    end
   end
 
-  assign hist_addr = (CTX_ADDR_W'(job_q.stream) << 6) + (CTX_ADDR_W'(job_q.stream) << 4) +
-                     (CTX_ADDR_W'(level_q) << 4) + CTX_ADDR_W'(level_word.hist_next);
+  // HISTORY READS
+  // The fit takes the older entries oldest first, then the new one, which is
+  // written over the oldest slot when the ring is full.
+  assign hist_base = (CTX_ADDR_W'(job_q.stream) << 6) + (CTX_ADDR_W'(job_q.stream) << 4) +
+                     (CTX_ADDR_W'(level_q) << 4);
+  assign hist_slot = level_word_q.hist_next - older_q + hist_index_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == FIT_WAIT_LEVEL) begin
+      hist_index_q <= '0;
+    end else if (state_q == FIT_READ_HIST && front_slot && !hist_reads_done) begin
+      hist_index_q <= hist_index_q + 1'b1;
+    end
+  end
+
+  // FIT TERMS
+  always_comb begin
+    terms_valid = 1'b0;
+    terms_addr  = {front_half_q, 4'd0};
+    terms_entry = hist_read_entry;
+    if (read_arrival && read_kind_q[1] == READ_HIST) begin
+      terms_valid = 1'b1;
+      terms_addr  = {front_half_q, read_entry_q[1]};
+    end else if (hist_write) begin
+      terms_valid = 1'b1;
+      terms_addr  = {front_half_q, older_q};
+      terms_entry = hist_entry;
+    end
+  end
+
+  mrc_fit_terms #(
+      .FIT_S_W(FIT_S_W),
+      .FIT_A_W(FIT_A_W),
+      .FIT_B_W(FIT_B_W)
+  ) u_terms (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (terms_valid),
+      .in_addr  (terms_addr),
+      .in_entry (terms_entry),
+      .out_valid(fill_valid),
+      .out_addr (fill_addr),
+      .out_bits (fill_bits),
+      .out_a    (fill_a),
+      .out_b    (fill_b),
+      .out_mad  (fill_mad),
+      .out_vod  (fill_vod)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == FIT_CHECK) begin
+      filled_q <= '0;
+    end else if (fill_valid) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_half_q <= 1'b0;
+    end else if (transfer && sum_usable_q && job_q.kind == JOB_FRAME) begin
+      front_half_q <= !front_half_q;
+    end
+  end
+
+  // MODEL FIT
+  assign engine_start = transfer && sum_usable_q && (job_q.kind == JOB_FRAME);
+
+  mrc_fit_engine #(
+      .FIT_S_W(FIT_S_W),
+      .FIT_A_W(FIT_A_W),
+      .FIT_B_W(FIT_B_W)
+  ) u_engine (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fill_valid   (fill_valid),
+      .fill_addr    (fill_addr),
+      .fill_bits    (fill_bits),
+      .fill_a       (fill_a),
+      .fill_b       (fill_b),
+      .fill_mad     (fill_mad),
+      .fill_vod     (fill_vod),
+      .start_valid  (engine_start),
+      .start_half   (front_half_q),
+      .start_count  (5'(older_q) + 5'd1),
+      .start_model  (level_word_q.model),
+      .start_fits   (level_word_q.fits),
+      .busy         (engine_busy),
+      .done_valid   (engine_done),
+      .done_fitted  (engine_fitted),
+      .done_model   (engine_model),
+      .done_fits    (engine_fits),
+      .done_mad_pred(engine_mad_pred),
+      .done_vod_pred(engine_vod_pred)
+  );
+
+  // BACK END
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_state_q <= BACK_IDLE;
+    end else begin
+      case (back_state_q)
+        BACK_IDLE: begin
+          if (engine_start) begin
+            back_state_q <= BACK_FIT;
+          end else if (transfer) begin
+            back_state_q <= BACK_HANDOFF;
+          end
+        end
+        BACK_FIT: begin
+          if (engine_done) begin
+            back_state_q <= BACK_WRITE_LEVEL;
+          end
+        end
+        BACK_WRITE_LEVEL: begin
+          if (slot_next) begin
+            back_state_q <= BACK_HANDOFF;
+          end
+        end
+        BACK_HANDOFF: begin
+          if (handoff_load) begin
+            back_state_q <= BACK_IDLE;
+          end
+        end
+        default: begin
+          back_state_q <= BACK_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (transfer) begin
+      back_job_q      <= job_q;
+      back_job_q.bits <= (job_q.kind == JOB_FRAME) ? frame_bits_q : '0;
+      back_level_q    <= level_q;
+      back_word_q     <= level_update;
+    end else if (engine_done) begin
+      back_word_q.model    <= engine_model;
+      back_word_q.fits     <= engine_fits;
+      back_word_q.mad_pred <= engine_mad_pred;
+      back_word_q.vod_pred <= engine_vod_pred;
+    end
+  end
 
   // CTX REQUESTS
   // Requests are loaded in the alloc phase and go out in the fit phase.
+  always_comb begin
+    case (state_q)
+      FIT_READ_STREAM, FIT_READ_SUM, FIT_READ_LEVEL, FIT_INIT_LEVELS: front_request = 1'b1;
+      FIT_READ_HIST: front_request = !hist_reads_done;
+      FIT_WRITE_HIST: front_request = !average_busy;
+      default: front_request = 1'b0;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fit_ctx_req_valid_q <= 1'b0;
     end else begin
-      fit_ctx_req_valid_q <= slot_next && (state_q == FIT_READ_STREAM ||
-                                           state_q == FIT_READ_SUM ||
-                                           (state_q == FIT_READ_LEVEL && divider_busy[0]) ||
-                                           (state_q == FIT_DIVIDE && divider_busy == '0) ||
-                                           state_q == FIT_WRITE_LEVEL ||
-                                           state_q == FIT_INIT_LEVELS);
+      fit_ctx_req_valid_q <= slot_next && (back_write || front_request);
     end
   end
 
@@ -504,49 +575,61 @@ module mrc_fit
     if (slot_next) begin
       fit_ctx_req_q.write <= 1'b0;
       fit_ctx_req_q.wdata <= '0;
-      case (state_q)
-        FIT_READ_STREAM: begin
-          fit_ctx_req_q.bank <= BANK_STREAM;
-          fit_ctx_req_q.addr <= CTX_ADDR_W'(job_q.stream);
-        end
-        FIT_READ_SUM: begin
-          fit_ctx_req_q.bank <= BANK_FSUM;
-          fit_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, job_q.frame[0]});
-        end
-        FIT_READ_LEVEL: begin
-          fit_ctx_req_q.bank <= BANK_LEVEL;
-          fit_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, level_q});
-        end
-        FIT_DIVIDE: begin
-          fit_ctx_req_q.write <= 1'b1;
-          fit_ctx_req_q.bank  <= BANK_HIST;
-          fit_ctx_req_q.addr  <= hist_addr;
-          fit_ctx_req_q.wdata <= WORD_W'(hist_entry);
-        end
-        FIT_WRITE_LEVEL: begin
-          fit_ctx_req_q.write <= 1'b1;
-          fit_ctx_req_q.bank  <= BANK_LEVEL;
-          fit_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, level_q});
-          fit_ctx_req_q.wdata <= WORD_W'(level_update);
-        end
-        FIT_INIT_LEVELS: begin
-          fit_ctx_req_q.write <= 1'b1;
-          fit_ctx_req_q.bank  <= BANK_LEVEL;
-          fit_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, init_level_q});
-          fit_ctx_req_q.wdata <= WORD_W'(level_init);
-        end
-        default: begin
-          fit_ctx_req_q.bank <= BANK_STREAM;
-          fit_ctx_req_q.addr <= '0;
-        end
-      endcase
+      request_kind_q      <= READ_STREAM;
+      request_entry_q     <= hist_index_q;
+      if (back_write) begin
+        fit_ctx_req_q.write <= 1'b1;
+        fit_ctx_req_q.bank  <= BANK_LEVEL;
+        fit_ctx_req_q.addr  <= CTX_ADDR_W'({back_job_q.stream, back_level_q});
+        fit_ctx_req_q.wdata <= WORD_W'(back_word_q);
+      end else begin
+        case (state_q)
+          FIT_READ_STREAM: begin
+            fit_ctx_req_q.bank <= BANK_STREAM;
+            fit_ctx_req_q.addr <= CTX_ADDR_W'(job_q.stream);
+          end
+          FIT_READ_SUM: begin
+            request_kind_q     <= READ_SUM;
+            fit_ctx_req_q.bank <= BANK_FSUM;
+            fit_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, job_q.frame[0]});
+          end
+          FIT_READ_LEVEL: begin
+            request_kind_q     <= READ_LEVEL;
+            fit_ctx_req_q.bank <= BANK_LEVEL;
+            fit_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, level_q});
+          end
+          FIT_READ_HIST: begin
+            request_kind_q     <= READ_HIST;
+            fit_ctx_req_q.bank <= BANK_HIST;
+            fit_ctx_req_q.addr <= hist_base + CTX_ADDR_W'(hist_slot);
+          end
+          FIT_WRITE_HIST: begin
+            fit_ctx_req_q.write <= 1'b1;
+            fit_ctx_req_q.bank  <= BANK_HIST;
+            fit_ctx_req_q.addr  <= hist_base + CTX_ADDR_W'(level_word_q.hist_next);
+            fit_ctx_req_q.wdata <= WORD_W'(hist_entry);
+          end
+          FIT_INIT_LEVELS: begin
+            fit_ctx_req_q.write <= 1'b1;
+            fit_ctx_req_q.bank  <= BANK_LEVEL;
+            fit_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, init_level_q});
+            fit_ctx_req_q.wdata <= WORD_W'(level_init);
+          end
+          default: begin
+            fit_ctx_req_q.bank <= BANK_STREAM;
+            fit_ctx_req_q.addr <= '0;
+          end
+        endcase
+      end
     end
   end
 
   assign fit_ctx_req_valid = fit_ctx_req_valid_q;
-  assign fit_ctx_req       = fit_ctx_req_q;
+  assign fit_ctx_req = fit_ctx_req_q;
 
   // HAND-OFF
+  assign handoff_load = (back_state_q == BACK_HANDOFF) && (!fit_alloc_job_valid_q || alloc_fit_job_ready);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fit_alloc_job_valid_q <= 1'b0;
@@ -559,8 +642,7 @@ module mrc_fit
 
   always_ff @(posedge clk) begin
     if (handoff_load) begin
-      fit_alloc_job_q      <= job_q;
-      fit_alloc_job_q.bits <= (job_q.kind == JOB_FRAME) ? frame_bits_q : '0;
+      fit_alloc_job_q <= back_job_q;
     end
   end
 
@@ -582,5 +664,8 @@ module mrc_fit
   end
 
   assign fit_regs_job_busy = busy_q;
+
+  logic unused_engine;
+  assign unused_engine = ^{engine_busy, engine_fitted};
 
 endmodule

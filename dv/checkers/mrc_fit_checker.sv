@@ -4,31 +4,40 @@ module mrc_fit_checker
 #(
     parameter int unsigned NUM_STREAMS = DEF_NUM_STREAMS
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic     [            1:0]              ctx_phase,
-    input logic                                    fit_ctx_req_valid,
-    input logic     [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
-    input logic     [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
-    input logic                                    regs_fe_valid,
-    input logic     [NUM_STREAMS-1:0]              regs_fe_mask,
-    input logic                                    regs_fit_start_valid,
-    input logic     [   STREAM_W-1:0]              regs_fit_start_stream,
-    input logic     [NUM_STREAMS-1:0]              fit_regs_job_busy,
-    input logic                                    fit_ledger_query_valid,
-    input logic     [    FRAME_W-1:0]              fit_ledger_query_frame,
-    input logic                                    ledger_slot_closed,
-    input logic     [    FRAME_W-1:0]              ledger_slot_frame,
-    input logic                                    fit_alloc_job_valid,
-    input mrc_job_t                                fit_alloc_job,
-    input logic                                    alloc_fit_job_ready,
-    input logic                                    alloc_fit_job_done_valid,
-    input logic     [   STREAM_W-1:0]              alloc_fit_job_done_stream,
-    input logic                                    pick_take,
-    input logic     [   STREAM_W-1:0]              pick_stream,
-    input logic                                    job_drop,
-    input logic     [   STREAM_W-1:0]              job_stream,
-    input logic     [            7:0]              queue_fill
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic         [            1:0]              ctx_phase,
+    input logic                                        fit_ctx_req_valid,
+    input logic         [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
+    input logic         [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
+    input logic                                        regs_fe_valid,
+    input logic         [NUM_STREAMS-1:0]              regs_fe_mask,
+    input logic                                        regs_fit_start_valid,
+    input logic         [   STREAM_W-1:0]              regs_fit_start_stream,
+    input logic         [NUM_STREAMS-1:0]              fit_regs_job_busy,
+    input logic                                        fit_ledger_query_valid,
+    input logic         [    FRAME_W-1:0]              fit_ledger_query_frame,
+    input logic                                        ledger_slot_closed,
+    input logic         [    FRAME_W-1:0]              ledger_slot_frame,
+    input logic                                        fit_alloc_job_valid,
+    input mrc_job_t                                    fit_alloc_job,
+    input logic                                        alloc_fit_job_ready,
+    input logic                                        alloc_fit_job_done_valid,
+    input logic         [   STREAM_W-1:0]              alloc_fit_job_done_stream,
+    input logic                                        pick_take,
+    input logic         [   STREAM_W-1:0]              pick_stream,
+    input logic                                        job_drop,
+    input logic         [   STREAM_W-1:0]              job_stream,
+    input logic         [            7:0]              queue_fill,
+    input logic                                        back_busy,
+    input logic                                        engine_start,
+    input logic                                        engine_busy,
+    input logic                                        engine_done,
+    input logic                                        engine_fitted,
+    input mrc_model_t                                  engine_model,
+    input mrc_ctx_req_t                                fit_ctx_req,
+    input logic                                        back_level_write,
+    input logic                                        start_level_write
 );
 
   // Assertions start one cycle after reset release, because at the release
@@ -60,6 +69,7 @@ module mrc_fit_checker
   logic [FRAME_W-1:0] query_frame_q;
   mrc_job_t held_job_q;
   logic held_valid_q;
+  logic level_write;
 
   always_comb begin
     push_mask = regs_fe_valid ? regs_fe_mask : '0;
@@ -71,10 +81,11 @@ module mrc_fit_checker
   assign handoff = fit_alloc_job_valid && alloc_fit_job_ready;
 
   // REFERENCE ORDER
-  // Jobs leave either by hand-off or by drop. A hand-off in the same cycle as a
-  // drop carries the older job, so it is taken off the order first.
+  // Jobs leave either by hand-off or by drop. Only the front end drops, so a
+  // dropped job is behind the job waiting for alloc and the one in the back end.
   assign handoff_expected = order_q[order_head_q];
-  assign drop_expected = handoff ? order_q[order_head_q+1'b1] : order_q[order_head_q];
+  assign drop_expected = order_q[order_head_q+ORDER_PTR_W'(fit_alloc_job_valid)+
+                                 ORDER_PTR_W'(back_busy)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,6 +222,23 @@ module mrc_fit_checker
       held_valid_q |-> fit_alloc_job_valid && fit_alloc_job == held_job_q)
   else $error("mrc_fit_checker: job withdrawn or changed before alloc took it");
 
+  // MODEL FIT
+  a_engine_start_idle :
+  assert property (@(posedge clk) disable iff (!armed_q) engine_start |-> !engine_busy)
+  else $error("mrc_fit_checker: fit started while the engine is busy");
+
+  a_engine_physical :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      engine_done && engine_fitted |-> engine_model.sigma != '0)
+  else $error("mrc_fit_checker: fit stored a zero sigma");
+
+  assign level_write = fit_ctx_req_valid && fit_ctx_req.write && fit_ctx_req.bank == BANK_LEVEL;
+
+  a_level_writer :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      level_write |-> back_level_write || start_level_write)
+  else $error("mrc_fit_checker: level word written outside the back end and stream start");
+
   // CTX AND LEDGER
   a_fit_phase :
   assert property (@(posedge clk) disable iff (!armed_q) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
@@ -264,8 +292,17 @@ bind mrc_fit mrc_fit_checker #(
     .alloc_fit_job_done_valid (alloc_fit_job_done_valid),
     .alloc_fit_job_done_stream(alloc_fit_job_done_stream),
     .pick_take                (pick_take),
-    .pick_stream              (STREAM_W'(pick_stream_q)),
+    .pick_stream              (STREAM_W'(pick_stream)),
     .job_drop                 (job_drop),
     .job_stream               (job_q.stream),
-    .queue_fill               (8'(queue_fill_q))
+    .queue_fill               (queue_fill),
+    .back_busy                (back_state_q != BACK_IDLE),
+    .engine_start             (engine_start),
+    .engine_busy              (engine_busy),
+    .engine_done              (engine_done),
+    .engine_fitted            (engine_fitted),
+    .engine_model             (engine_model),
+    .fit_ctx_req              (fit_ctx_req),
+    .back_level_write         (back_state_q == BACK_HANDOFF),
+    .start_level_write        (state_q == FIT_INIT_LEVELS || state_q == FIT_QUEUE)
 );

@@ -1,0 +1,685 @@
+// Three-step least-squares fit of a level's rate model over its fit buffer.
+module mrc_fit_engine
+  import mrc_pkg::*;
+#(
+    parameter int unsigned FIT_S_W = 24,
+    parameter int unsigned FIT_A_W = 27,
+    parameter int unsigned FIT_B_W = 23
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Fit buffer fill
+    input logic               fill_valid,
+    input logic [        4:0] fill_addr,   // {half, entry}
+    input logic [FIT_S_W-1:0] fill_bits,   // S, u20.4
+    input logic [FIT_A_W-1:0] fill_a,      // sqrt(VOD)/Q, u.16
+    input logic [FIT_B_W-1:0] fill_b,      // sqrt(MAD)/Q, u.16
+    input logic [  MAD_W-1:0] fill_mad,
+    input logic [  VOD_W-1:0] fill_vod,
+
+    // Job
+    input  logic                   start_valid,
+    input  logic                   start_half,
+    input  logic       [      4:0] start_count,
+    input  mrc_model_t             start_model,
+    input  logic       [      4:0] start_fits,
+    output logic                   busy,
+    output logic                   done_valid,
+    output logic                   done_fitted,
+    output mrc_model_t             done_model,
+    output logic       [      4:0] done_fits,
+    output logic       [MAD_W-1:0] done_mad_pred,
+    output logic       [VOD_W-1:0] done_vod_pred
+);
+
+  localparam int unsigned ENTRY_W = FIT_S_W + FIT_A_W + FIT_B_W + MAD_W + VOD_W;
+  localparam int unsigned BUFFER_DEPTH = 2 * HISTORY_DEPTH;
+
+  // REGRESSOR WIDTHS
+  localparam int unsigned Z_W = 20;
+  localparam int unsigned SZ_W = Z_W + 4;
+  localparam int unsigned SS_W = FIT_S_W + 4;
+  localparam int unsigned SZZ_W = 2 * Z_W + 4;
+  localparam int unsigned SZS_W = Z_W + FIT_S_W + 4;
+  localparam int unsigned DET_W = SZZ_W + 5;
+  localparam int unsigned NUM_W = SZS_W + 5;
+  localparam int unsigned SIGMA_SUM_W = 64;
+
+  // XI2 WIDTHS
+  localparam int unsigned P_RAW_W = RATIO_W + SZ_W;
+  localparam int unsigned P_LIMIT_W = 44;
+  localparam int unsigned P_W = P_LIMIT_W + 1;
+  localparam int unsigned X_W = P_W + 1;
+  localparam int unsigned DIVIDEND_W = 30;
+  localparam int unsigned DIVIDEND_LIMIT_W = 28;
+  localparam logic signed [XI2_W-1:0] XI2_LOW = {1'b1, (XI2_W - 1)'(0)};
+  localparam logic signed [XI2_W-1:0] XI2_HIGH = {1'b0, {(XI2_W - 1) {1'b1}}};
+  localparam logic signed [LOG2_W-1:0] LOG2_LOW = {1'b1, (LOG2_W - 1)'(0)};
+  localparam logic signed [LOG2_W-1:0] LOG2_HIGH = {1'b0, {(LOG2_W - 1) {1'b1}}};
+  localparam int unsigned FITS_MAX = 31;
+
+  typedef enum logic [1:0] {
+    STEP_FIRST = 2'd0,
+    STEP_SIGMA = 2'd1,
+    STEP_FINAL = 2'd2
+  } fit_step_e;
+
+  typedef enum logic [4:0] {
+    ENG_IDLE,
+    ENG_PASS,
+    ENG_LIN_MULTIPLY,
+    ENG_LIN_SUM,
+    ENG_LIN_DIFFERENCE,
+    ENG_LIN_TEST,
+    ENG_LIN_RATIO,
+    ENG_LIN_PRODUCT,
+    ENG_LIN_PRODUCT_SUM,
+    ENG_LIN_SCALE,
+    ENG_LIN_OFFSET,
+    ENG_LIN_MAGNITUDE,
+    ENG_LIN_ADJUST,
+    ENG_LIN_DIVIDE_START,
+    ENG_LIN_DIVIDE,
+    ENG_LIN_XI2,
+    ENG_SIG_TEST,
+    ENG_SIG_RATIO,
+    ENG_SIG_SCALE,
+    ENG_SIG_CHECK,
+    ENG_LOG,
+    ENG_LOG_SUM,
+    ENG_WAIT_PRED,
+    ENG_DONE
+  } engine_state_e;
+
+  engine_state_e state_q;
+  engine_state_e state_next;
+  fit_step_e step_q;
+  logic pass_launch;
+
+  // Job registers
+  logic half_q;
+  logic [4:0] count_q;
+  mrc_model_t old_model_q;
+  logic [4:0] old_fits_q;
+  logic fitted_q;
+  logic [SIGMA_W-1:0] pass_sigma_q;
+  logic [SIGMA_W-1:0] sigma_new_q;
+
+  // Buffer read
+  logic issue_active_q;
+  logic [3:0] issue_index_q;
+  logic issue_last;
+  logic [ENTRY_W-1:0] buffer_rdata;
+  logic read_valid_q;
+  logic read_last_q;
+
+  // Captured entry
+  logic entry_valid_q;
+  logic entry_last_q;
+  logic [FIT_S_W-1:0] entry_bits_q;
+  logic [FIT_A_W-1:0] entry_a_q;
+  logic [FIT_B_W-1:0] entry_b_q;
+  logic [MAD_W-1:0] entry_mad_q;
+  logic [VOD_W-1:0] entry_vod_q;
+  logic z_pass;
+  logic sigma_pass;
+
+  // BUFFER
+  // Two halves, so the front end fills the next job's entries while a pass
+  // reads the current ones.
+  mrc_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_buffer (
+      .clk  (clk),
+      .re   (issue_active_q),
+      .raddr({half_q, issue_index_q}),
+      .rdata(buffer_rdata),
+      .we   (fill_valid),
+      .waddr(fill_addr),
+      .wdata({fill_bits, fill_a, fill_b, fill_mad, fill_vod})
+  );
+
+  assign issue_last = issue_active_q && (issue_index_q == 4'(count_q - 1'b1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_active_q <= 1'b0;
+      read_valid_q   <= 1'b0;
+      entry_valid_q  <= 1'b0;
+    end else begin
+      if (pass_launch) begin
+        issue_active_q <= 1'b1;
+      end else if (issue_last) begin
+        issue_active_q <= 1'b0;
+      end
+      read_valid_q  <= issue_active_q;
+      entry_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_launch) begin
+      issue_index_q <= '0;
+    end else if (issue_active_q) begin
+      issue_index_q <= issue_index_q + 1'b1;
+    end
+    if (issue_active_q) begin
+      read_last_q <= issue_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      entry_last_q <= read_last_q;
+      {entry_bits_q, entry_a_q, entry_b_q, entry_mad_q, entry_vod_q} <= buffer_rdata;
+    end
+  end
+
+  assign z_pass     = entry_valid_q && (step_q != STEP_SIGMA);
+  assign sigma_pass = entry_valid_q && (step_q == STEP_SIGMA);
+
+  // REGRESSOR PASS
+  logic z_done;
+  logic [SZ_W-1:0] sum_z_q;
+  logic [SS_W-1:0] sum_s_q;
+  logic [SZZ_W-1:0] sum_zz_q;
+  logic [SZS_W-1:0] sum_zs_q;
+
+  mrc_fit_zpass #(
+      .FIT_S_W(FIT_S_W),
+      .FIT_A_W(FIT_A_W),
+      .FIT_B_W(FIT_B_W)
+  ) u_zpass (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (pass_launch),
+      .in_valid  (z_pass),
+      .in_last   (entry_last_q),
+      .in_sigma  (pass_sigma_q),
+      .in_bits   (entry_bits_q),
+      .in_a      (entry_a_q),
+      .in_b      (entry_b_q),
+      .out_done  (z_done),
+      .out_sum_z (sum_z_q),
+      .out_sum_s (sum_s_q),
+      .out_sum_zz(sum_zz_q),
+      .out_sum_zs(sum_zs_q)
+  );
+
+  // SIGMA PASS
+  logic signed [XI2_W-1:0] xi2_q;
+  logic [RATIO_W-1:0] recip_quotient_q;
+  logic signed [7:0] recip_shift_q;
+  logic sigma_done;
+  logic signed [SIGMA_SUM_W-1:0] sum_n_q;
+  logic [SIGMA_SUM_W-1:0] sum_d_q;
+
+  mrc_fit_sigma_pass #(
+      .FIT_S_W(FIT_S_W),
+      .FIT_A_W(FIT_A_W),
+      .FIT_B_W(FIT_B_W)
+  ) u_sigma_pass (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (pass_launch),
+      .in_valid         (sigma_pass),
+      .in_last          (entry_last_q),
+      .in_bits          (entry_bits_q),
+      .in_a             (entry_a_q),
+      .in_b             (entry_b_q),
+      .in_xi2           (xi2_q),
+      .in_recip_quotient(recip_quotient_q),
+      .in_recip_shift   (recip_shift_q),
+      .out_done         (sigma_done),
+      .out_sum_n        (sum_n_q),
+      .out_sum_d        (sum_d_q)
+  );
+
+  // PREDICTORS
+  logic predict_clear;
+  logic predict_start;
+  logic mad_valid;
+  logic vod_valid;
+  logic [MAD_W-1:0] mad_pred;
+  logic [VOD_W-1:0] vod_pred;
+  logic mad_done_q;
+  logic vod_done_q;
+  logic [MAD_W-1:0] mad_pred_q;
+  logic [VOD_W-1:0] vod_pred_q;
+
+  assign predict_clear = pass_launch && (state_q == ENG_IDLE);
+  assign predict_start = z_pass && entry_last_q && (step_q == STEP_FIRST);
+
+  mrc_fit_predict #(
+      .X_W(MAD_W)
+  ) u_mad_predict (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (predict_clear),
+      .in_valid (z_pass && step_q == STEP_FIRST),
+      .in_x     (entry_mad_q),
+      .start    (predict_start),
+      .in_count (count_q),
+      .out_valid(mad_valid),
+      .out_pred (mad_pred)
+  );
+
+  mrc_fit_predict #(
+      .X_W(VOD_W)
+  ) u_vod_predict (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (predict_clear),
+      .in_valid (z_pass && step_q == STEP_FIRST),
+      .in_x     (entry_vod_q),
+      .start    (predict_start),
+      .in_count (count_q),
+      .out_valid(vod_valid),
+      .out_pred (vod_pred)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mad_done_q <= 1'b0;
+      vod_done_q <= 1'b0;
+    end else if (predict_clear) begin
+      mad_done_q <= 1'b0;
+      vod_done_q <= 1'b0;
+    end else begin
+      if (mad_valid) begin
+        mad_done_q <= 1'b1;
+      end
+      if (vod_valid) begin
+        vod_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mad_valid) begin
+      mad_pred_q <= mad_pred;
+    end
+    if (vod_valid) begin
+      vod_pred_q <= vod_pred;
+    end
+  end
+
+  // LINEAR STEP
+  logic [DET_W-1:0] n_zz_q;
+  logic [NUM_W-1:0] n_zs_q;
+  logic [2*SZ_W-1:0] sz_outer_q;
+  logic [2*SZ_W-1:0] sz_cross_q;
+  logic [NUM_W-1:0] szs_partial_q[4];
+  logic [2*SZ_W-1:0] sz_square_q;
+  logic [NUM_W-1:0] sz_ss_q;
+  logic [DET_W-1:0] det_q;
+  logic signed [NUM_W:0] num_q;
+  logic [DET_W-1:0] threshold_q;
+  logic lin_fail;
+  logic ratio_start;
+  logic [SIGMA_SUM_W-1:0] ratio_num;
+  logic [SIGMA_SUM_W-1:0] ratio_den;
+  logic ratio_valid;
+  logic [RATIO_W-1:0] ratio_quotient;
+  logic signed [7:0] ratio_shift;
+  logic [1:0] ratio_count_q;
+  logic [RATIO_W-1:0] xi1_quotient_q;
+  logic signed [7:0] xi1_shift_q;
+  logic [P_RAW_W-1:0] p_low_q;
+  logic [P_RAW_W-1:0] p_high_q;
+  logic [P_RAW_W-1:0] p_raw_q;
+  logic [P_W-1:0] p_q;
+  logic signed [X_W-1:0] offset_q;
+  logic offset_negative_q;
+  logic [X_W-1:0] offset_mag_q;
+  logic [X_W-1:0] offset_adjusted_q;
+  logic divide_start;
+  logic divide_busy;
+  logic [DIVIDEND_W-1:0] quotient;
+
+  function automatic logic [P_W-1:0] scale_p(input logic [P_RAW_W-1:0] value,
+                                             input logic signed [7:0] shift);
+    logic [P_RAW_W+P_LIMIT_W-1:0] wide;
+    if (shift >= 0) begin
+      scale_p = P_W'(value >> shift);
+    end else if (value == '0) begin
+      scale_p = '0;
+    end else if (-shift > 8'(P_LIMIT_W)) begin
+      scale_p = P_W'(1) << P_LIMIT_W;
+    end else begin
+      wide = (P_RAW_W + P_LIMIT_W)'(value) << (-shift);
+      scale_p = (wide >> P_LIMIT_W) != '0 ? P_W'(1) << P_LIMIT_W : P_W'(wide);
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LIN_MULTIPLY) begin
+      n_zz_q <= DET_W'(count_q * sum_zz_q);
+      n_zs_q <= NUM_W'(count_q * sum_zs_q);
+      sz_outer_q <= {
+        SZ_W'(sum_z_q[SZ_W-1:12] * sum_z_q[SZ_W-1:12]), SZ_W'(sum_z_q[11:0] * sum_z_q[11:0])
+      };
+      sz_cross_q <= (2 * SZ_W)'(sum_z_q[SZ_W-1:12] * sum_z_q[11:0]);
+      szs_partial_q[0] <= NUM_W'(sum_z_q[SZ_W-1:12] * sum_s_q[SS_W-1:14]);
+      szs_partial_q[1] <= NUM_W'(sum_z_q[SZ_W-1:12] * sum_s_q[13:0]);
+      szs_partial_q[2] <= NUM_W'(sum_z_q[11:0] * sum_s_q[SS_W-1:14]);
+      szs_partial_q[3] <= NUM_W'(sum_z_q[11:0] * sum_s_q[13:0]);
+    end
+    if (state_q == ENG_LIN_SUM) begin
+      sz_square_q <= sz_outer_q + (sz_cross_q << 13);
+      sz_ss_q <= (szs_partial_q[0] << 26) + (szs_partial_q[1] << 12) + (szs_partial_q[2] << 14) +
+                 szs_partial_q[3];
+    end
+    if (state_q == ENG_LIN_DIFFERENCE) begin
+      det_q       <= n_zz_q - DET_W'(sz_square_q);
+      num_q       <= $signed({1'b0, n_zs_q}) - $signed({1'b0, sz_ss_q});
+      threshold_q <= n_zz_q >> 10;
+    end
+  end
+
+  assign lin_fail = (count_q < 5'd2) || (det_q <= threshold_q) || (num_q <= 0);
+
+  // Both ratios of a linear step use the same divider one cycle apart:
+  // NUM / DET is xi1, and DET / NUM is its reciprocal for the sigma step.
+  always_comb begin
+    ratio_start = 1'b0;
+    ratio_num   = '0;
+    ratio_den   = '0;
+    if (state_q == ENG_LIN_TEST && !lin_fail) begin
+      ratio_start = 1'b1;
+      ratio_num   = SIGMA_SUM_W'(num_q);
+      ratio_den   = SIGMA_SUM_W'(det_q);
+    end else if (state_q == ENG_LIN_RATIO && ratio_count_q == 2'd0) begin
+      ratio_start = 1'b1;
+      ratio_num   = SIGMA_SUM_W'(det_q);
+      ratio_den   = SIGMA_SUM_W'(num_q);
+    end else if (state_q == ENG_SIG_TEST && sum_d_q != '0 && sum_n_q > 0) begin
+      ratio_start = 1'b1;
+      ratio_num   = SIGMA_SUM_W'(sum_n_q);
+      ratio_den   = sum_d_q;
+    end
+  end
+
+  mrc_fit_ratio #(
+      .OPERAND_W(SIGMA_SUM_W)
+  ) u_ratio (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (ratio_start),
+      .in_num      (ratio_num),
+      .in_den      (ratio_den),
+      .out_valid   (ratio_valid),
+      .out_quotient(ratio_quotient),
+      .out_shift   (ratio_shift)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LIN_TEST || state_q == ENG_SIG_TEST) begin
+      ratio_count_q <= '0;
+    end else if (state_q == ENG_LIN_RATIO && ratio_count_q == 2'd0) begin
+      ratio_count_q <= 2'd1;
+    end else if (ratio_valid) begin
+      ratio_count_q <= ratio_count_q + 1'b1;
+    end
+  end
+
+  // The first ratio out is xi1, the second its reciprocal.
+  always_ff @(posedge clk) begin
+    if (ratio_valid && state_q == ENG_LIN_RATIO && ratio_count_q == 2'd1) begin
+      xi1_quotient_q <= ratio_quotient;
+      xi1_shift_q    <= ratio_shift;
+    end
+    if (ratio_valid && state_q == ENG_LIN_RATIO && ratio_count_q == 2'd2 &&
+        step_q == STEP_FIRST) begin
+      recip_quotient_q <= ratio_quotient;
+      recip_shift_q    <= ratio_shift;
+    end
+  end
+
+  // xi2 = floor((SS - P) / n), with floor of a negative value taken as
+  // -floor((|x| + n - 1) / n) because the divider is unsigned.
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LIN_PRODUCT) begin
+      p_low_q  <= P_RAW_W'(xi1_quotient_q * sum_z_q[11:0]);
+      p_high_q <= P_RAW_W'(xi1_quotient_q * sum_z_q[SZ_W-1:12]);
+    end
+    if (state_q == ENG_LIN_PRODUCT_SUM) begin
+      p_raw_q <= (p_high_q << 12) + p_low_q;
+    end
+    if (state_q == ENG_LIN_SCALE) begin
+      p_q <= scale_p(p_raw_q, xi1_shift_q);
+    end
+    if (state_q == ENG_LIN_OFFSET) begin
+      offset_q <= $signed(X_W'(sum_s_q)) - $signed({1'b0, p_q});
+    end
+    if (state_q == ENG_LIN_MAGNITUDE) begin
+      offset_negative_q <= offset_q < 0;
+      offset_mag_q      <= offset_q < 0 ? X_W'(-offset_q) : X_W'(offset_q);
+    end
+    if (state_q == ENG_LIN_ADJUST) begin
+      offset_adjusted_q <= offset_negative_q ? offset_mag_q + X_W'(count_q) - 1'b1 : offset_mag_q;
+    end
+  end
+
+  assign divide_start = (state_q == ENG_LIN_DIVIDE_START);
+
+  mrc_div_iter #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (5)
+  ) u_divide (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(divide_start),
+      .start_dividend((offset_adjusted_q >> DIVIDEND_LIMIT_W) != '0 ?
+                      DIVIDEND_W'(1) << DIVIDEND_LIMIT_W : DIVIDEND_W'(offset_adjusted_q)),
+      .start_divisor(count_q),
+      .busy(divide_busy),
+      .quotient(quotient)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LIN_XI2) begin
+      if (offset_negative_q) begin
+        xi2_q <= (quotient > DIVIDEND_W'(1 << (XI2_W - 1))) ? XI2_LOW : XI2_W'(-quotient);
+      end else begin
+        xi2_q <= (quotient > DIVIDEND_W'(XI2_HIGH)) ? XI2_HIGH : XI2_W'(quotient);
+      end
+    end
+  end
+
+  // SIGMA
+  logic [RATIO_W-1:0] sigma_quotient_q;
+  logic signed [7:0] sigma_shift_q;
+  logic signed [7:0] sigma_left;
+  logic [RATIO_W+SIGMA_W-1:0] sigma_wide;
+  logic [SIGMA_W-1:0] sigma_scaled;
+
+  always_ff @(posedge clk) begin
+    if (ratio_valid && state_q == ENG_SIG_RATIO) begin
+      sigma_quotient_q <= ratio_quotient;
+      sigma_shift_q    <= ratio_shift;
+    end
+  end
+
+  // g1 = min(scale(qs, 12 - ss), 65535)
+  assign sigma_left = 8'sd12 - sigma_shift_q;
+
+  always_comb begin
+    sigma_wide = '0;
+    if (sigma_left >= 0) begin
+      if (sigma_left > 8'sd16) begin
+        sigma_scaled = '1;
+      end else begin
+        sigma_wide   = (RATIO_W + SIGMA_W)'(sigma_quotient_q) << sigma_left;
+        sigma_scaled = (sigma_wide >> SIGMA_W) != '0 ? '1 : sigma_wide[SIGMA_W-1:0];
+      end
+    end else begin
+      sigma_scaled = (-sigma_left >= 8'sd16) ? '0 : SIGMA_W'(sigma_quotient_q >> (-sigma_left));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_SIG_TEST && sum_d_q == '0) begin
+      sigma_new_q <= old_model_q.sigma;
+    end else if (state_q == ENG_SIG_SCALE) begin
+      sigma_new_q <= sigma_scaled;
+    end
+  end
+
+  // LOG2 OF XI1
+  logic [3:0] log_exponent;
+  logic [7:0] log_index;
+  logic [LOG2_FRAC-1:0] log_fraction;
+  logic signed [LOG2_W+4:0] log_mantissa_q;
+  logic signed [8:0] log_offset_q;
+  logic signed [LOG2_W+4:0] log_value;
+  logic signed [LOG2_W-1:0] log2_xi1_q;
+
+  assign log_exponent = xi1_quotient_q[RATIO_W-1] ? 4'd12 : 4'd11;
+  assign log_index = xi1_quotient_q[RATIO_W-1] ? xi1_quotient_q[11:4] : xi1_quotient_q[10:3];
+
+  mrc_log2_rom u_log2 (
+      .index(log_index),
+      .value(log_fraction)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LOG) begin
+      log_mantissa_q <= (LOG2_W + 5)'({log_exponent, log_fraction});
+      log_offset_q   <= 9'sd8 - 9'(xi1_shift_q);
+    end
+  end
+
+  assign log_value = log_mantissa_q + ((LOG2_W + 5)'(log_offset_q) <<< LOG2_FRAC);
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LOG_SUM) begin
+      log2_xi1_q <= (log_value < (LOG2_W + 5)'(LOG2_LOW)) ? LOG2_LOW :
+                    (log_value > (LOG2_W + 5)'(LOG2_HIGH)) ? LOG2_HIGH : LOG2_W'(log_value);
+    end
+  end
+
+  // SEQUENCE
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      ENG_IDLE: begin
+        if (start_valid) begin
+          state_next = ENG_PASS;
+        end
+      end
+      ENG_PASS: begin
+        if ((step_q == STEP_SIGMA) ? sigma_done : z_done) begin
+          state_next = (step_q == STEP_SIGMA) ? ENG_SIG_TEST : ENG_LIN_MULTIPLY;
+        end
+      end
+      ENG_LIN_MULTIPLY:     state_next = ENG_LIN_SUM;
+      ENG_LIN_SUM:          state_next = ENG_LIN_DIFFERENCE;
+      ENG_LIN_DIFFERENCE:   state_next = ENG_LIN_TEST;
+      ENG_LIN_TEST:         state_next = lin_fail ? ENG_WAIT_PRED : ENG_LIN_RATIO;
+      ENG_LIN_RATIO: begin
+        if (ratio_valid && ratio_count_q == 2'd2) begin
+          state_next = ENG_LIN_PRODUCT;
+        end
+      end
+      ENG_LIN_PRODUCT:      state_next = ENG_LIN_PRODUCT_SUM;
+      ENG_LIN_PRODUCT_SUM:  state_next = ENG_LIN_SCALE;
+      ENG_LIN_SCALE:        state_next = ENG_LIN_OFFSET;
+      ENG_LIN_OFFSET:       state_next = ENG_LIN_MAGNITUDE;
+      ENG_LIN_MAGNITUDE:    state_next = ENG_LIN_ADJUST;
+      ENG_LIN_ADJUST:       state_next = ENG_LIN_DIVIDE_START;
+      ENG_LIN_DIVIDE_START: state_next = ENG_LIN_DIVIDE;
+      ENG_LIN_DIVIDE: begin
+        if (!divide_busy) begin
+          state_next = ENG_LIN_XI2;
+        end
+      end
+      ENG_LIN_XI2:          state_next = (step_q == STEP_FIRST) ? ENG_PASS : ENG_LOG;
+      ENG_SIG_TEST: begin
+        if (sum_d_q == '0) begin
+          state_next = ENG_SIG_CHECK;
+        end else if (sum_n_q <= 0) begin
+          state_next = ENG_WAIT_PRED;
+        end else begin
+          state_next = ENG_SIG_RATIO;
+        end
+      end
+      ENG_SIG_RATIO: begin
+        if (ratio_valid) begin
+          state_next = ENG_SIG_SCALE;
+        end
+      end
+      ENG_SIG_SCALE:        state_next = ENG_SIG_CHECK;
+      ENG_SIG_CHECK:        state_next = (sigma_new_q == '0) ? ENG_WAIT_PRED : ENG_PASS;
+      ENG_LOG:              state_next = ENG_LOG_SUM;
+      ENG_LOG_SUM:          state_next = ENG_WAIT_PRED;
+      ENG_WAIT_PRED: begin
+        if (mad_done_q && vod_done_q) begin
+          state_next = ENG_DONE;
+        end
+      end
+      ENG_DONE:             state_next = ENG_IDLE;
+      default:              state_next = ENG_IDLE;
+    endcase
+  end
+
+  assign pass_launch = (state_next == ENG_PASS) && (state_q != ENG_PASS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ENG_IDLE;
+      step_q  <= STEP_FIRST;
+    end else begin
+      state_q <= state_next;
+      if (state_q == ENG_IDLE) begin
+        step_q <= STEP_FIRST;
+      end else if (state_q == ENG_LIN_XI2 && step_q == STEP_FIRST) begin
+        step_q <= STEP_SIGMA;
+      end else if (state_q == ENG_SIG_CHECK) begin
+        step_q <= STEP_FINAL;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_IDLE && start_valid) begin
+      half_q       <= start_half;
+      count_q      <= start_count;
+      old_model_q  <= start_model;
+      old_fits_q   <= start_fits;
+      pass_sigma_q <= start_model.sigma;
+    end else if (state_q == ENG_SIG_CHECK) begin
+      pass_sigma_q <= sigma_new_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fitted_q <= 1'b0;
+    end else if (state_q == ENG_IDLE) begin
+      fitted_q <= 1'b0;
+    end else if (state_q == ENG_LOG_SUM) begin
+      fitted_q <= 1'b1;
+    end
+  end
+
+  // RESULT
+  assign busy        = (state_q != ENG_IDLE);
+  assign done_valid  = (state_q == ENG_DONE);
+  assign done_fitted = fitted_q;
+  always_comb begin
+    done_model = old_model_q;
+    done_fits  = old_fits_q;
+    if (fitted_q) begin
+      done_model.sigma    = pass_sigma_q;
+      done_model.xi2      = xi2_q;
+      done_model.log2_xi1 = log2_xi1_q;
+      done_fits           = (old_fits_q == 5'(FITS_MAX)) ? old_fits_q : old_fits_q + 1'b1;
+    end
+  end
+  assign done_mad_pred = mad_pred_q;
+  assign done_vod_pred = vod_pred_q;
+
+endmodule
