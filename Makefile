@@ -47,12 +47,14 @@ MODEL_CFLAGS := -O2 -fPIC
 include tools/tools.mk
 
 .PHONY: help lint lint-verilator lint-slang test test-unit test-top test-verilator \
-  test-verilator-unit test-verilator-top elab synth mutants formal formal-arb formal-ledger clean
+  test-verilator-unit test-verilator-top coverage elab synth mutants formal formal-arb formal-ledger clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
 	@echo "make test            unit and top-level tests in the simulator"
 	@echo "make test-verilator  the same tests built with Verilator"
+	@echo "make coverage        line and branch coverage of the RTL and the test plan's"
+	@echo "                     cover points over the top-level list, built with Verilator"
 	@echo "make elab            synthesis lint of $(RTL_LIST): no latches, loops,"
 	@echo "                     undriven or multiply driven nets"
 	@echo "make synth           synthesis of $(TOP) at the ASAP7 slow corner"
@@ -95,8 +97,11 @@ test-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 # VERILATOR
 # The C model is compiled as C on its own, because Verilator would compile a
 # .c source as C++ and the DPI names would no longer link.
-verilator_run = $(1) +verilator+seed+{seed} +verilator+rand+reset+2 +seed={seed} \
-  +test={test} {plusargs}
+verilator_run = $(1) +verilator+seed+{seed} +seed={seed} +test={test} {plusargs}
+
+# Top-level tests start from zeros, as in the simulator, and only +random_start tests from a
+# random state.
+VERILATOR_RANDOM_START := +verilator+rand+reset+2
 
 test-verilator: test-verilator-unit test-verilator-top
 
@@ -106,7 +111,7 @@ test-verilator-unit: $(UNIT_TB_LIST) $(UNIT_TEST_LIST)
 	  --logs $(BUILD_DIR)/test/verilator-unit --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --build "verilator $(VERILATOR_FLAGS) -f $(UNIT_TB_LIST) --top-module $(UNIT_TB_TOP) \
 	    -Mdir $(VERILATOR_DIR)/unit -o V$(UNIT_TB_TOP)" \
-	  --run "$(call verilator_run,$(VERILATOR_DIR)/unit/V$(UNIT_TB_TOP))"
+	  --run "$(call verilator_run,$(VERILATOR_DIR)/unit/V$(UNIT_TB_TOP)) $(VERILATOR_RANDOM_START)"
 
 test-verilator-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	rm -rf $(VERILATOR_DIR)/model
@@ -116,9 +121,43 @@ test-verilator-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	done
 	$(RUN_TESTS) --suite verilator-top --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) \
 	  --logs $(BUILD_DIR)/test/verilator-top --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --plusarg-option "+random_start=$(VERILATOR_RANDOM_START)" \
 	  --build "verilator $(VERILATOR_FLAGS) -f $(TB_LIST) $(abspath $(VERILATOR_DIR))/model/*.o \
 	    --top-module $(TB_TOP) -Mdir $(VERILATOR_DIR)/top -o V$(TB_TOP)" \
 	  --run "$(call verilator_run,$(VERILATOR_DIR)/top/V$(TB_TOP))"
+
+# COVERAGE
+# Lines and branches are counted in rtl/ only, and the covergroups of the test plan in the
+# testbench. C++ at -O0 builds in a fraction of the -O2 time, which outweighs the slower runs.
+# A test's data counts when it reaches its end, known issues included. Verilator writes no data
+# after a fatal error, so an error ends a run only at the thousandth, and the check runs even
+# when a test fails so that its report is never lost.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_TARGET := 90
+COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user -O2 -CFLAGS -O0 \
+  --timescale 1ns/1ps -Wno-fatal -j $(JOBS)
+
+coverage: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
+	rm -rf $(COVERAGE_DIR)
+	mkdir -p $(COVERAGE_DIR)/model $(COVERAGE_DIR)/data
+	for source in $(model_sources); do \
+	  gcc $(MODEL_CFLAGS) -c $$source -o $(COVERAGE_DIR)/model/$$(basename $$source).o || exit 1; \
+	done
+	$(RUN_TESTS) --suite coverage --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) \
+	  --logs $(COVERAGE_DIR)/logs --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --plusarg-option "+random_start=$(VERILATOR_RANDOM_START)" \
+	  --build "verilator $(COVERAGE_FLAGS) dv/coverage/rtl_only.vlt -f $(TB_LIST) \
+	    $(abspath $(COVERAGE_DIR))/model/*.o --top-module $(TB_TOP) -Mdir $(COVERAGE_DIR)/obj \
+	    -o V$(TB_TOP)" \
+	  --run "$(COVERAGE_DIR)/obj/V$(TB_TOP) +verilator+seed+{seed} +verilator+error+limit+1000 \
+	    +verilator+coverage+file+$(COVERAGE_DIR)/data/{test}.{seed}.dat +seed={seed} \
+	    +test={test} {plusargs}"; \
+	  tests=$$?; \
+	  python3 dv/coverage/coverage_check.py --data $(COVERAGE_DIR)/data/*.dat \
+	    --exclusions dv/coverage/exclusions --covergroups dv/tb/tb_coverage.svh --rtl rtl \
+	    --out $(COVERAGE_DIR)/report --target $(COVERAGE_TARGET); \
+	  check=$$?; \
+	  exit $$(( tests || check ))
 
 # SYNTHESIS
 elab:

@@ -198,3 +198,150 @@ Not yet checked
   flush, rate change and HGOP change of stream 5 in the isolation use case are
   not yet part of ``errors_isolation``.
 * History contents are compared only where the model predicts them.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with Verilator, with line and
+branch coverage (``--coverage-line``) and covergroups (``--coverage-user``),
+runs every line of ``dv/tests/list`` and merges the data with
+``verilator_coverage``. Only points in ``rtl/`` count towards the line and
+branch figures, because ``dv/coverage/rtl_only.vlt`` turns coverage off in the
+testbench, the checkers and the macro models. ``dv/coverage/coverage_check.py``
+applies the exclusions, asks ``verilator_coverage --report summary`` for the
+figures of each unit and of the total, and writes every unhit point to
+``build/coverage/report/report.txt``.
+
+We count Verilator's points. A line point is a block of statements and a
+branch point is one arm of an ``if``, ``case`` or ``?:``. Each parameter set of
+a module has points of its own, so the three request, sample and response FIFO
+shapes of ``mrc_arb`` are counted apart. A module belongs to the unit whose
+instance tree reaches it, and modules reached from several units are counted
+as shared.
+
+The target is the customer's 90% of the RTL's lines and of its branches, taken
+on the totals. ``make coverage`` fails when either total is below it, when a
+cover point below is unhit, when a test fails that is not a known issue, when
+an exclusion no longer matches its source line and when an excluded point is
+hit. The data of a test counts once the test reaches its end, known issues
+included, so a test that fails on QPs still adds the lines it ran.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups are in ``dv/tb/tb_coverage.svh``. They sample the ports at the
+edge that completes each transfer, once the block has left reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - bins
+   * - ``cg_status``
+     - the status of every response: OK, CLAMPED, INACTIVE, PORT, FRAME,
+       NO_RECORD and STREAM
+   * - ``cg_meeting``
+     - a frame end and a request of one stream in one cycle, a frame end and
+       a feedback of one stream in one cycle, a request in the cycle of its
+       stream's flush write, and in the cycle of a CTRL write without flush
+   * - ``cg_request_fifo_full``
+     - ``mrc_pipe_req_ready`` low outside reset, per port
+   * - ``cg_buffer_error``
+     - BUF_OVERFLOW and BUF_UNDERFLOW read back from a stream's ERROR
+       register
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions`` gives each excluded point with its source line and
+reason. It holds the ``default`` arm of the stream state case, whose two-bit
+state has an arm for each value, and the out-of-range arms of the stream index
+checks in ``mrc_regs`` and ``mrc_ledger``, which a 64-stream build cannot
+reach. The STREAM status bin is excluded for the same reason.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` over the 15 tests of the list, with every
+top-level test but ``reset_registers`` and ``register_scope`` failing as a
+known issue (the RTL does not yet have the budget allocation the model
+follows).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - line
+     - branch
+   * - ``mrc_regs``
+     - 91.2% (145/159)
+     - 86.6% (103/119)
+   * - ``mrc_arb``
+     - 98.6% (68/69)
+     - 90.0% (90/100)
+   * - ``mrc_blk``
+     - 94.4% (301/319)
+     - 96.7% (145/150)
+   * - ``mrc_ledger``
+     - 100.0% (67/67)
+     - 97.3% (107/110)
+   * - ``mrc_ctx``
+     - 90.9% (30/33)
+     - 95.8% (23/24)
+   * - ``mrc_fit``
+     - 94.2% (49/52)
+     - 98.9% (87/88)
+   * - ``mrc_alloc``
+     - 93.6% (44/47)
+     - 90.3% (56/62)
+   * - shared
+     - 100.0% (339/339)
+     - 100.0% (50/50)
+   * - total
+     - 96.1% (1044/1086)
+     - 94.0% (663/705)
+
+Both totals meet the target, but ``make coverage`` fails because eight cover
+points are unhit. These holes are open, with the test that would close each:
+
+* NO_RECORD: no test sets ``GUARD_CYCLES`` below the job time. A test that
+  does, and sends the first request of frame 2 early, would hit it.
+* BUF_OVERFLOW: no stream's fullness passes ``BUF_SIZE``. A stream with a small
+  ``BUF_SIZE`` and a high plant rate would set it.
+* A frame end and a request of one stream in one cycle, and a request in the
+  cycle of a flush or enable write of its stream: the random traffic never
+  meets them. They need directed placement in an exact cycle.
+* A full request FIFO on ports 1 to 3: only port 0 fills. Back-to-back
+  bursts longer than the 8-entry FIFO on each port would fill them.
+
+The largest holes in the line and branch figures are these:
+
+* ``mrc_regs``: writes of ``VOD_MAX``, ``P0_MAX``, ``BLOCK_CAP``,
+  ``FALLBACK_QP``, ``INITQP_THRESH``, ``INITQP_QP`` and the ``DEF_*`` registers,
+  the unmapped fourth word of each ``DEF_*`` group, ``JOB_TIME`` before a job
+  has finished and three branches of the shadow access path.
+* ``mrc_arb``: the response FIFO (the 61-bit ``mrc_fifo``) is never written,
+  because no port ever has two responses waiting. Bursts under response
+  backpressure would fill it.
+* ``mrc_inv1p0_rom``: P0 values 1 to 6, 225, 227 and 244 to 253 never occur.
+* ``mrc_blk``: P0 above ``P0_MAX``, a zero-complexity block whose level has a
+  previous complexity of zero or whose frame has one block, QP limits that
+  cross the frame and buffer bounds, and a zero block cap.
+* ``mrc_ctx``: debug reads of the budget bank, of bank numbers 6 and 7, and of
+  addresses out of range.
+* ``mrc_ledger``: the pool's write-to-read forwarding (``forward_s1``) and one
+  timeout branch of the stream counters.
+
+Limits
+~~~~~~
+
+* Verilator is a two-state simulator. Top-level tests start from zeros, and
+  ``+random_start`` tests from a random state.
+* Under Verilator, ``random_init`` fails at the first clock edge, where
+  ``mrc_regs_checker`` finds outputs active in reset. The synchronizer's
+  second flop can start low, so no falling reset edge reaches the units, and
+  they are reset only by the first clock edge in reset. The in-reset
+  assertions must skip that edge. Its data still counts, because a run ends
+  only at its thousandth error.
+* The hole list reads the current sources, so its text is wrong for a file
+  that changed between the build and the check.

@@ -185,6 +185,7 @@ module tb;
   `include "tb_stimulus.svh"
   `include "tb_engine.svh"
   `include "tb_tasks.svh"
+  `include "tb_coverage.svh"
   `include "tests_basic.svh"
   `include "tests_load.svh"
   `include "tests_errors.svh"
