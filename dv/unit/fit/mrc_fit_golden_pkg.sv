@@ -1,0 +1,247 @@
+// Golden model of the model fit and the predictors, from the Model fit section of the specification.
+package mrc_fit_golden_pkg;
+
+  typedef struct {
+    longint bits;
+    longint qp;
+    longint mad;
+    longint vod;
+  } golden_entry_t;
+
+  typedef struct {
+    longint sigma;
+    longint xi2;
+    longint log2_xi1;
+    longint fits;
+    longint mad_pred;
+    longint vod_pred;
+    bit fitted;
+  } golden_result_t;
+
+  localparam longint LIMIT_44 = 64'sd1 << 44;
+
+  // TABLES
+  function automatic longint exp2_tab(int m);
+    return longint'($floor(32768.0 * (2.0 ** (real'(m) / 256.0)) + 0.5));
+  endfunction
+
+  function automatic longint log2_tab(int m);
+    return longint'($floor(4096.0 * $ln(1.0 + real'(m) / 256.0) / $ln(2.0) + 0.5));
+  endfunction
+
+  // INTEGER HELPERS
+  function automatic int msb(longint x);
+    for (int i = 62; i >= 0; i--) begin
+      if (x[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint norm16(longint x);
+    int m = msb(x);
+    return (m <= 15) ? (x << (15 - m)) : (x >> (m - 15));
+  endfunction
+
+  function automatic void ratio(input longint num, input longint den, output longint q,
+                                output longint s);
+    q = (norm16(num) * 4096) / norm16(den);
+    s = 12 + msb(den) - msb(num);
+  endfunction
+
+  // min(scale(x, k), limit) for x >= 0 and limit below 2^62
+  function automatic longint scale_min(longint x, longint k, longint limit);
+    if (k < 0) return (-k >= 63) ? 0 : ((x >> -k) < limit ? (x >> -k) : limit);
+    if (x == 0) return 0;
+    if (k >= 62 || msb(x) + k >= 62) return limit;
+    return ((x << k) < limit) ? (x << k) : limit;
+  endfunction
+
+  function automatic longint isqrt(longint x);
+    longint root = 0;
+    longint bit_value = 64'sd1 << 62;
+    while (bit_value > x) bit_value >>= 2;
+    while (bit_value != 0) begin
+      if (x >= root + bit_value) begin
+        x -= root + bit_value;
+        root = (root >> 1) + bit_value;
+      end else begin
+        root >>= 1;
+      end
+      bit_value >>= 2;
+    end
+    return root;
+  endfunction
+
+  function automatic longint floor_div(longint x, longint d);
+    longint q = x / d;
+    if ((x % d != 0) && (x < 0)) q -= 1;
+    return q;
+  endfunction
+
+  function automatic longint clamp(longint x, longint lo, longint hi);
+    return (x < lo) ? lo : ((x > hi) ? hi : x);
+  endfunction
+
+  function automatic longint sgn(longint x);
+    return (x > 0) ? 1 : ((x < 0) ? -1 : 0);
+  endfunction
+
+  function automatic longint log2_value(longint x);
+    int e = msb(x);
+    longint m = (e < 8) ? ((x << (8 - e)) & 255) : ((x >> (e - 8)) & 255);
+    return 4096 * e + log2_tab(int'(m));
+  endfunction
+
+  // ENTRY TERMS
+  function automatic void terms(input golden_entry_t entry, output longint a, output longint b);
+    longint sv = isqrt(entry.vod << 8);
+    longint sm = isqrt(entry.mad << 8);
+    longint t = 64 - entry.qp;
+    longint e = floor_div(t, 96);
+    longint r = t - 96 * e;
+    longint m = (8 * r) / 3;
+    longint exp2_value = exp2_tab(int'(m));
+    a = (sv * exp2_value) >> (5 - e);
+    b = (sm * exp2_value) >> (5 - e);
+  endfunction
+
+  // LINEAR STEP
+  // Returns 0 when singular or non-physical.
+  function automatic bit linear_step(input golden_entry_t entries[$], input longint sigma,
+                                     output longint qx, output longint sx, output longint xi2,
+                                     output longint det, output longint num);
+    longint n = entries.size();
+    longint sum_z = 0;
+    longint sum_s = 0;
+    longint sum_zz = 0;
+    longint sum_zs = 0;
+    longint p;
+    foreach (entries[i]) begin
+      longint a;
+      longint b;
+      longint w;
+      longint z;
+      terms(entries[i], a, b);
+      w = ((sigma * a) >> 12) + b;
+      z = isqrt(w << 8);
+      sum_z += z;
+      sum_s += entries[i].bits;
+      sum_zz += z * z;
+      sum_zs += z * entries[i].bits;
+    end
+    det = n * sum_zz - sum_z * sum_z;
+    num = n * sum_zs - sum_z * sum_s;
+    qx  = 0;
+    sx  = 0;
+    xi2 = 0;
+    if (det <= ((n * sum_zz) >> 10)) return 1'b0;
+    if (num <= 0) return 1'b0;
+    ratio(num, det, qx, sx);
+    p   = scale_min(qx * sum_z, -sx, LIMIT_44);
+    xi2 = clamp(floor_div(sum_s - p, n), -(64'sd1 << 23), (64'sd1 << 23) - 1);
+    return 1'b1;
+  endfunction
+
+  // PREDICTOR
+  function automatic longint predict(longint x[$], longint field_max);
+    longint n = x.size();
+    longint p = n - 1;
+    longint sum_x = 0;
+    longint sum_y = 0;
+    longint sum_xx = 0;
+    longint sum_xy = 0;
+    longint dp;
+    longint np;
+    longint gap;
+    longint correction;
+    if (n < 3) return x[n-1];
+    for (int i = 0; i < p; i++) begin
+      sum_x += x[i];
+      sum_y += x[i+1];
+      sum_xx += x[i] * x[i];
+      sum_xy += x[i] * x[i+1];
+    end
+    dp = p * sum_xx - sum_x * sum_x;
+    np = p * sum_xy - sum_x * sum_y;
+    if (dp <= ((p * sum_xx) >> 10)) return x[n-1];
+    gap = p * x[n-1] - sum_x;
+    correction = 0;
+    if (np != 0 && gap != 0) begin
+      longint qa;
+      longint sa;
+      ratio(np < 0 ? -np : np, dp, qa, sa);
+      correction = sgn(np) * sgn(gap) * scale_min(qa * (gap < 0 ? -gap : gap), -sa, LIMIT_44);
+    end
+    return clamp(floor_div(sum_y + correction, p), 0, field_max);
+  endfunction
+
+  // THREE STEPS
+  function automatic golden_result_t fit(golden_entry_t entries[$], longint sigma, longint xi2,
+                                         longint log2_xi1, longint fits);
+    golden_result_t result;
+    longint mad[$];
+    longint vod[$];
+    longint qx;
+    longint sx;
+    longint xi2_first;
+    longint det;
+    longint num;
+    longint rq;
+    longint rs;
+    longint sum_n = 0;
+    longint sum_d = 0;
+    longint sigma_new;
+    longint xi2_final;
+
+    foreach (entries[i]) begin
+      mad.push_back(entries[i].mad);
+      vod.push_back(entries[i].vod);
+    end
+    result.sigma = sigma;
+    result.xi2 = xi2;
+    result.log2_xi1 = log2_xi1;
+    result.fits = fits;
+    result.fitted = 1'b0;
+    result.mad_pred = predict(mad, (64'sd1 << 16) - 1);
+    result.vod_pred = predict(vod, (64'sd1 << 24) - 1);
+
+    if (entries.size() < 2) return result;
+    if (!linear_step(entries, sigma, qx, sx, xi2_first, det, num)) return result;
+
+    ratio(det, num, rq, rs);
+    foreach (entries[i]) begin
+      longint a;
+      longint b;
+      longint d;
+      longint u;
+      longint t;
+      terms(entries[i], a, b);
+      d = entries[i].bits - xi2_first;
+      u = sgn(d) * scale_min((d < 0 ? -d : d) * rq, -rs, (64'sd1 << 20) - 1);
+      t = (u * u) >> 8;
+      sum_n += (t - b) * a;
+      sum_d += a * a;
+    end
+    if (sum_d == 0) begin
+      sigma_new = sigma;
+    end else if (sum_n <= 0) begin
+      return result;
+    end else begin
+      longint qs;
+      longint ss;
+      ratio(sum_n, sum_d, qs, ss);
+      sigma_new = scale_min(qs, 12 - ss, 65535);
+      if (sigma_new == 0) return result;
+    end
+
+    if (!linear_step(entries, sigma_new, qx, sx, xi2_final, det, num)) return result;
+    result.sigma = sigma_new;
+    result.xi2 = xi2_final;
+    result.log2_xi1 =
+        clamp(log2_value(qx) - 4096 * sx + 8 * 4096, -(64'sd1 << 19), (64'sd1 << 19) - 1);
+    result.fits = (fits + 1 > 31) ? 31 : fits + 1;
+    result.fitted = 1'b1;
+    return result;
+  endfunction
+
+endpackage
