@@ -352,6 +352,11 @@ on the port that gave the response. A feedback transfer is matched as follows:
   error bit of the stream the feedback names (if that stream exists), and
   leaves every entry as it was.
 
+An entry becomes matchable in the cycle after the block produces its
+response, which is the earliest cycle in which that response can be valid on
+the port, so a feedback accepted before then is unknown feedback even when its
+tag and fields are right.
+
 When bits count for frame f of stream s, they are added to frame f's committed
 bits and to the stream's buffer fullness, and the block's allocation is
 removed from the stream's in-flight allocations. Feedback of frame f can
@@ -491,9 +496,9 @@ The job of frame f prepares the record of frame f + 2, and the start work
 prepares frames 0 and 1. Let l be the level of the record's frame.
 
 * ``target`` T and ``frame_qp`` come from the budget allocation below.
-* The model parameters are the level's current ones. Until the fit is built,
-  these are the defaults ``DEF_SIGMA``, ``DEF_XI2`` and ``DEF_LOG2_XI1`` of
-  the level, written when the stream starts.
+* The model parameters are the level's current ones: the defaults
+  ``DEF_SIGMA``, ``DEF_XI2`` and ``DEF_LOG2_XI1`` of the level, written when
+  the stream starts, until the level's first completed fit (see Model fit).
 * ``cprev`` is the average complexity ``floor(SumC / count)`` of the last
   frame of level l whose job has run and which had at least one served block,
   and ``cprev_valid`` says whether there is one. The job of frame f updates

@@ -43,10 +43,11 @@ Units
    * - ``mrc_ctx``
      - context banks on RAM macros and the 4-phase slot schedule
    * - ``mrc_fit``
-     - job queue, frame completion wait, frame statistics and history, and
-       later the model fit
+     - job queue, frame completion wait, frame statistics and history, the
+       three-step model fit and the MAD and VOD predictors
    * - ``mrc_alloc``
-     - stream start and frame records, and later the budgets
+     - stream start, intra-period, HGOP and level budgets, frame targets,
+       frame QPs and records
 
 Common signals
 --------------
