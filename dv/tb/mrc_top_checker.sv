@@ -55,9 +55,15 @@ module mrc_top_checker
 
   assign in_reset = !sync_q[1];
 
+  // Skip the first clock edge. Under a random start state, a flop whose asynchronous reset
+  // input already starts low sees no edge on it and only clears at that first clock edge.
+  bit edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
   // OUTPUTS IN RESET
   a_reset_outputs_low :
-  assert property (@(posedge clk) in_reset |->
+  assert property (@(posedge clk) edge_seen && in_reset |->
       (mrc_pipe_req_ready == '0) && (mrc_pipe_rsp_valid == '0) && (mrc_ec_fb_ready == '0) &&
       !mrc_pipe_fe_ready && !apb_pready && !mrc_host_irq)
   else begin
@@ -185,10 +191,16 @@ module mrc_top_checker
     $error("APB access phase not closed after completion");
   end
 
+  // The shadow words sit in a RAM that reset does not clear, so a read before the first write
+  // may return X. Only their PSLVERR must be known.
+  logic apb_shadow_word;
+
+  assign apb_shadow_word = apb_paddr[15:13] == 3'b001 && apb_paddr[6:0] <= 7'h23;
+
   a_apb_completion_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       !in_reset && apb_psel && apb_penable && apb_pready |->
-      !$isunknown(apb_pslverr) && (apb_pwrite || !$isunknown(apb_prdata)))
+      !$isunknown(apb_pslverr) && (apb_pwrite || apb_shadow_word || !$isunknown(apb_prdata)))
   else begin
     failures++;
     $error("APB read data or slave error unknown at completion");

@@ -7,6 +7,10 @@ module tb;
   localparam int REPORT_LIMIT = 40;  // mismatch lines printed before the rest are only counted
 
   `include "mrc_model_dpi.svh"
+
+  // Under a name of its own, so that it can sit beside the same import in the model's include
+  // file.
+  import "DPI-C" mrcm_protocol_faults = function int tb_model_faults();
   `include "tb_items.svh"
 
   // CLOCK AND RESET
@@ -152,6 +156,7 @@ module tb;
   logic [NUM_STREAMS-1:0] fe_directed_mask;
   longint fe_last_cycle = -1;
   logic [NUM_STREAMS-1:0] fe_last_mask;
+  bit fe_driven;
 
   // APB STATE
   apb_command apb_queue[$];
@@ -165,6 +170,15 @@ module tb;
   // CHECK REQUESTS AND COUNTERS
   bit irq_check_pending;
   int irq_checks;
+  int irq_unpredicted;
+  logic irq_seen;
+  int apb_unpredicted;
+  bit reset_noise;
+  bit twin_check;
+  longint twin_compared;
+  longint twin_outside;
+  longint twin_unknown;
+  longint frame_bits[NUM_STREAMS][int];  // plant bits fed back, by stream and frame
   bit latency_check = 1'b0;
   int latency_limit = 40;
   int latency_min[NUM_PORTS];
@@ -190,6 +204,12 @@ module tb;
   `include "tests_load.svh"
   `include "tests_errors.svh"
   `include "tests_mutants.svh"
+  `include "tests_isolation.svh"
+  `include "tests_reset.svh"
+  `include "tests_error_table.svh"
+  `include "tests_meetings.svh"
+  `include "tests_rate.svh"
+  `include "tests_regs.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -205,14 +225,28 @@ module tb;
       "letterbox": test_letterbox();
       "fade_to_black": test_fade_to_black();
       "full_load": test_full_load();
-      "lag_256": test_lag_256();
       "big_frame": test_big_frame();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "reset_random_start": test_reset_mid_traffic();
       "errors_isolation": test_errors_isolation();
       "gating": test_gating();
       "timeout": test_timeout();
       "reset_registers": test_reset_registers();
       "register_scope": test_register_scope();
+      "full_load_aligned": test_full_load_aligned();
+      "refit_bound": test_refit_bound();
+      "isolation": test_isolation();
+      "isolation_collide": test_isolation_collide();
+      "reset_quiet": test_reset_quiet();
+      "error_table": test_error_table();
+      "no_record": test_no_record();
+      "regs_header": test_regs_header();
+      "meetings": test_meetings();
+      "buffer_clamp": test_buffer_clamp();
+      "levels": test_levels();
+      "commit_quiet": test_commit_quiet();
+      "commit_load": test_commit_load();
+      "accuracy": test_accuracy();
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end

@@ -34,6 +34,7 @@ function automatic void clear_traffic();
   end
   fe_mode = FE_OFF;
   fe_directed_pending = 1'b0;
+  fe_driven = 1'b0;
   if (apb_current != null) begin
     apb_current.aborted = 1'b1;
     apb_current = null;
@@ -41,6 +42,18 @@ function automatic void clear_traffic();
   end
   apb_access_phase = 1'b0;
   irq_check_pending = 1'b0;
+endfunction
+
+// REAL-VALUED TWIN
+function automatic void compare_twin(block_item item);
+  int twin;
+  twin = mrcm_twin_qp(item.id);
+  if (twin == MODEL_UNKNOWN) begin
+    twin_unknown++;
+    return;
+  end
+  twin_compared++;
+  if (item.rsp_qp - twin > 1 || twin - item.rsp_qp > 1) twin_outside++;
 endfunction
 
 // OBSERVE: FRAME END
@@ -106,7 +119,11 @@ function automatic void observe_feedback(int p, longint ended);
   fb = port_feedback[p];
   port_feedback[p] = null;
   mrcm_feedback(ended, p, fb.tag, fb.stream, fb.frame, fb.block, fb.bits);
-  if (fb.source != null) tag_live[p][fb.tag] = 1'b0;
+  if (fb.source != null) begin
+    tag_live[p][fb.tag] = 1'b0;
+    fb.source.fb_accept_cycle = ended;
+    frame_bits[fb.stream][fb.frame] += fb.bits;
+  end
   feedback_sent++;
 endfunction
 
@@ -137,7 +154,9 @@ function automatic void observe_apb(longint ended);
     end
     if (expect_mask != 0) register_reads_compared++;
   end
-  if (command.slverr != (expect_error != 0)) begin
+  if (expect_error == MODEL_UNKNOWN) begin
+    apb_unpredicted++;
+  end else if (command.slverr != (expect_error != 0)) begin
     note_mismatch($sformatf("APB %s 0x%04h: PSLVERR %0d, expected %0d",
                             command.write ? "write" : "read", command.addr, command.slverr,
                             expect_error != 0));
@@ -183,6 +202,7 @@ function automatic void observe_response(int p, longint ended);
   item.tag = int'(rsp.tag);
   item.rsp_qp = int'(rsp.qp);
   mrcm_response(p, item.id, item.tag);
+  if (twin_check && item.exp_status <= STATUS_CLAMPED) compare_twin(item);
   stream_outstanding[item.stream]--;
   status_seen[item.exp_status & 7]++;
   qp_log[item.stream].push_back({16'(item.frame), 18'(item.block), 6'(rsp.qp), 3'(rsp.status)});
@@ -205,10 +225,15 @@ function automatic void observe_irq(longint ended);
   int expect_irq;
   if (!irq_check_pending) return;
   expect_irq = mrcm_irq(ended);
+  irq_check_pending = 1'b0;
+  irq_seen = mrc_host_irq;
+  if (expect_irq == MODEL_UNKNOWN) begin
+    irq_unpredicted++;
+    return;
+  end
   if (mrc_host_irq !== (expect_irq != 0)) begin
     note_mismatch($sformatf("mrc_host_irq %b, expected %0d", mrc_host_irq, expect_irq != 0));
   end
-  irq_check_pending = 1'b0;
   irq_checks++;
 endfunction
 
@@ -275,7 +300,7 @@ endfunction
 function automatic void drive_frame_end();
   logic [NUM_STREAMS-1:0] mask;
   bit all_ready;
-  if (pipe_mrc_fe_valid && !(fe_last_cycle == cycle - 1)) return;  // still waiting for ready
+  if (fe_driven && !(fe_last_cycle == cycle - 1)) return;  // still waiting for ready
   mask = '0;
   if (fe_directed_pending && cycle >= fe_directed_at) begin
     mask = fe_directed_mask;
@@ -294,7 +319,8 @@ function automatic void drive_frame_end();
       mask[s] = 1'b1;
     end
   end
-  pipe_mrc_fe_valid <= (mask != '0);
+  fe_driven = (mask != '0);
+  pipe_mrc_fe_valid <= fe_driven;
   pipe_mrc_fe_mask <= mask;
 endfunction
 
@@ -317,7 +343,11 @@ function automatic void drive_feedback(int p);
   if (port_feedback[p] != null) return;
   fb = null;
 
-  for (int k = 0; k < held_queue[p].size(); k++) begin
+  if (extra_queue[p].size() > 0 && extra_queue[p][0].urgent && extra_queue[p][0].due <= cycle) begin
+    fb = extra_queue[p].pop_front();
+  end
+
+  for (int k = 0; fb == null && k < held_queue[p].size(); k++) begin
     if (held_queue[p][k].fb_release >= 0 && held_queue[p][k].fb_release <= cycle) begin
       fb = make_feedback(held_queue[p][k]);
       held_queue[p].delete(k);
@@ -378,7 +408,27 @@ function automatic void drive_apb();
   apb_pprot <= 3'(mix32(apb_current.addr, apb_current.id));
 endfunction
 
+// With reset_noise set, every input asks for a transfer throughout the reset, so a port that
+// accepts anything in reset shows up in the model comparison after release.
 function automatic void drive_idle();
+  if (reset_noise) begin
+    pipe_mrc_req_valid <= '1;
+    ec_mrc_fb_valid <= '1;
+    pipe_mrc_fe_valid <= 1'b1;
+    pipe_mrc_fe_mask <= '1;
+    pipe_mrc_rsp_ready <= '1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pipe_mrc_req[p] <= {$urandom, $urandom, $urandom};
+      ec_mrc_fb[p] <= {$urandom, $urandom, $urandom};
+    end
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b1;
+    apb_pwrite <= 1'b1;
+    apb_paddr <= 16'h0018;  // GUARD_CYCLES
+    apb_pwdata <= 32'd5;
+    apb_pstrb <= 4'hF;
+    return;
+  end
   pipe_mrc_req_valid <= '0;
   ec_mrc_fb_valid <= '0;
   pipe_mrc_fe_valid <= 1'b0;

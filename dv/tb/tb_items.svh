@@ -3,6 +3,9 @@ localparam int FB_SEND = 0;  // feedback at its due cycle
 localparam int FB_DROP = 1;  // feedback never sent
 localparam int FB_HOLD = 2;  // feedback held until the test releases it
 
+// Value the reference model gives where the specification leaves a result open in that cycle.
+localparam int MODEL_UNKNOWN = -1;
+
 class block_item;
   int id;
   int port;
@@ -24,6 +27,7 @@ class block_item;
   longint fb_due;
   int fb_action = FB_SEND;
   longint fb_release = -1;
+  longint fb_accept_cycle = -1;
 endclass
 
 class feedback_item;
@@ -34,6 +38,7 @@ class feedback_item;
   int block;
   int bits;
   longint due;
+  bit urgent;  // sent ahead of the scheduled feedback of its port
 endclass
 
 class apb_command;

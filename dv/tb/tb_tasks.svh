@@ -42,6 +42,7 @@ localparam int OFFSET_LEDGER_INFLIGHT = 'h6C;
 
 localparam int CTRL_ENABLE = 1;
 localparam int CTRL_FLUSH = 2;
+localparam int CTRL_COMMIT = 4;
 
 function automatic int stream_reg(int s, int offset);
   return STREAM_BASE + STREAM_STRIDE * s + offset;
@@ -178,14 +179,14 @@ endtask
 // STREAM SET-UP
 task automatic config_stream(int s, int port, int blocks, int bits_per_frame, int gop_log2 = 2,
                              int res_class = 0, int qp_min = 10, int qp_max = 51,
-                             int buf_step = 2);
+                             int buf_step = 2, int hgops = 4);
   int buf_size;
   buf_size = bits_per_frame * 8;
   stream_port[s] = port;
   stream_blocks[s] = blocks;
   apb_write(stream_reg(s, OFFSET_CFG0), port | (res_class << 2) | (gop_log2 << 4) | (qp_min << 8) |
                                  (qp_max << 16) | (buf_step << 24));
-  apb_write(stream_reg(s, OFFSET_CFG1), blocks | (4 << 24));
+  apb_write(stream_reg(s, OFFSET_CFG1), blocks | (hgops << 24));
   apb_write(stream_reg(s, OFFSET_BITS_PER_FRAME), bits_per_frame);
   apb_write(stream_reg(s, OFFSET_BUF_SIZE), buf_size);
   apb_write(stream_reg(s, OFFSET_BUF_INIT), buf_size / 2);
@@ -292,6 +293,10 @@ task automatic send_extra_feedback(int port, int tag, int s, int frame, int bloc
   extra_queue[port].push_back(fb);
 endtask
 
+function automatic block_item last_directed(int port);
+  return directed_queue[port][directed_queue[port].size() - 1];
+endfunction
+
 // Marks the feedback of one block for dropping or holding. It applies to the first matching
 // request accepted after the call.
 function automatic void feedback_rule(int s, int frame, int block, int action);
@@ -349,6 +354,7 @@ bit finished;
 
 task automatic finish_test();
   int checker_failures;
+  int model_faults;
   if (finished) return;
   finished = 1'b1;
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -357,6 +363,11 @@ task automatic finish_test();
     end
   end
   checker_failures = int'(u_dut.u_top_checker.failures);
+  model_faults = tb_model_faults();
+  if (model_faults != 0) begin
+    note_mismatch($sformatf("the model refused %0d calls (lines starting with mrcm error)",
+                            model_faults));
+  end
   $display("---- summary of %s ----", test_name);
   $display("cycles since last reset %0d, clock edges %0d, resets %0d", cycle, total_edges,
            resets_released);
@@ -368,12 +379,16 @@ task automatic finish_test();
            status_seen[5]);
   $display("APB accesses %0d, register reads compared %0d, irq checks %0d", apb_completed,
            register_reads_compared, irq_checks);
+  $display("not predicted by the model: PSLVERR %0d, mrc_host_irq %0d", apb_unpredicted,
+           irq_unpredicted);
   for (int p = 0; p < NUM_PORTS; p++) begin
     if (latency_count[p] == 0) continue;
     $display("port %0d latency min %0d mean %0.1f max %0d over %0d responses, stalled cycles %0d",
              p, latency_min[p], real'(latency_sum[p]) / latency_count[p], latency_max[p],
              latency_count[p], stall_cycles[p]);
   end
+  if (twin_check) $display("twin QP compared on %0d served blocks, %0d more than 1 apart, %0d unknown",
+                           twin_compared, twin_outside, twin_unknown);
   if (latency_check) $display("latency bound %0d checked, over the bound %0d", latency_limit,
                               latency_over);
   else $display("latency bound not checked");

@@ -5,8 +5,10 @@ task automatic check_job_times(int first, int count, longint fe_cycle, int frame
   int job_frame;
   int job_time;
   longint previous;
+  longint longest;
   wait_until(fe_cycle + 30000 + 1);
   previous = fe_cycle;
+  longest = -1;
   for (int s = first; s < first + count; s++) begin
     apb_read(stream_reg(s, OFFSET_JOB_FRAME), job_frame);
     apb_read(stream_reg(s, OFFSET_JOB_TIME), job_time);
@@ -22,7 +24,10 @@ task automatic check_job_times(int first, int count, longint fe_cycle, int frame
                               s, unsigned'(job_time), previous));
     end
     previous = longint'(unsigned'(job_time));
+    if (job_frame[31] && previous - fe_cycle > longest) longest = previous - fe_cycle;
   end
+  $display("jobs of frame %0d: the last finished %0d cycles after the frame end, limit 30000",
+           frame, longest);
 endtask
 
 task automatic check_no_stall();
@@ -50,8 +55,28 @@ task automatic test_full_load();
   check_registers(0, NUM_STREAMS);
 endtask
 
-// FEEDBACK 256 BLOCKS BEHIND
-task automatic test_lag_256();
+// FULL LOAD WITH ALIGNED PORTS
+// All four ports send in the same cycle, so the fourth request of each slot waits behind the
+// other three. This is the worst case of the 40-cycle bound.
+task automatic test_full_load_aligned();
+  int frames;
+  frames = 1;
+  void'($value$plusargs("frames=%d", frames));
+  for (int p = 0; p < NUM_PORTS; p++) port_phase[p] = 0;
+  reset_block();
+  set_guard(30000);
+  setup_streams(0, NUM_STREAMS, 40);
+  latency_check = 1'b1;
+  run_traffic(0, NUM_STREAMS, frames, FE_SYNC);
+  if (fe_last_mask != '1) note_mismatch("the last frame end did not carry all 64 streams");
+  check_no_stall();
+  check_registers(0, NUM_STREAMS);
+endtask
+
+// REFIT BOUND
+// Every stream ends its frame in one transfer under full load while the entropy coders are 256
+// blocks behind, so the jobs wait for the last feedback before they can finish.
+task automatic test_refit_bound();
   int frames;
   frames = 2;
   void'($value$plusargs("frames=%d", frames));
@@ -61,7 +86,9 @@ task automatic test_lag_256();
   for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 256 * port_spacing[p];
   latency_check = 1'b1;
   run_traffic(0, NUM_STREAMS, frames, FE_SYNC);
+  if (fe_last_mask != '1) note_mismatch("the last frame end did not carry all 64 streams");
   check_no_stall();
+  check_job_times(0, NUM_STREAMS, fe_last_cycle, frames - 1);
   check_registers(0, NUM_STREAMS);
 endtask
 

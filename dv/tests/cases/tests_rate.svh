@@ -1,0 +1,282 @@
+// BUFFER CLAMP NEAR A WATERMARK
+// Stream 0 has port 0 to itself, starts in the same cycle in every run and ends its frames in
+// fixed cycles, so its QPs may depend on nothing that differs between runs. Run 0 is quiet, run
+// 1 loads the other three ports three times above the specified rate, and run 2 moves the
+// watermarks out of reach to show that the clamp changed QPs in the first two.
+task automatic clamp_run(int run, output longint log[$]);
+  localparam int BLOCKS = 32;
+  localparam int FRAMES = 4;
+  localparam int FRAME_CYCLES = 2400;
+  logic [NUM_STREAMS-1:0] mask;
+  int rate;
+  int size;
+  longint base;
+
+  reset_block();
+  set_guard(2000);
+  set_fb_timeout(1500);
+  rate = default_rate(0, BLOCKS);
+  size = 8 * rate;
+  config_stream(0, 0, BLOCKS, rate, 2, 0, 10, 51, 3);
+  apb_write(stream_reg(0, OFFSET_BUF_HIGH), run == 2 ? 'h7FFF_FFFF : size / 2 + 200);
+  apb_write(stream_reg(0, OFFSET_BUF_LOW), run == 2 ? 0 : size / 2 - 600);
+  for (int s = 1; s < 13; s++) config_stream(s, 1 + (s % 3), 4000, default_rate(s, 4000));
+  for (int s = 0; s < 13; s++) start_stream(s);
+  wait_active(0, 13);
+  for (int s = 0; s < NUM_STREAMS; s++) qp_log[s].delete();
+
+  base = 8000;
+  wait_until(base);
+  stream_traffic[0] = 1'b1;
+  stream_frames_left[0] = FRAMES;
+  stream_fe_wait[0] = 1'b0;
+  if (run == 1) begin
+    for (int s = 1; s < 13; s++) begin
+      stream_traffic[s] = 1'b1;
+      stream_frames_left[s] = 1;
+      stream_fe_wait[s] = 1'b0;
+    end
+    for (int p = 1; p < NUM_PORTS; p++) port_spacing[p] = 12;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) port_next_slot[p] = base + 4 + port_phase[p];
+
+  mask = '0;
+  mask[0] = 1'b1;
+  for (int f = 0; f < FRAMES; f++) begin
+    wait_until(base + (f + 1) * FRAME_CYCLES - 1);
+    if (!stream_fe_ready(0)) note_mismatch($sformatf("stream 0 frame %0d not done in time", f));
+    send_frame_end(mask, base + (f + 1) * FRAME_CYCLES);
+  end
+  for (int s = 1; s < 13; s++) stream_traffic[s] = 1'b0;
+  for (int p = 1; p < NUM_PORTS; p++) port_spacing[p] = 48;
+  wait_quiet();
+  check_registers(0, 1);
+  log = qp_log[0];
+endtask
+
+task automatic test_buffer_clamp();
+  longint quiet_log[$];
+  longint busy_log[$];
+  longint open_log[$];
+  int differ;
+
+  clamp_run(0, quiet_log);
+  clamp_run(1, busy_log);
+  clamp_run(2, open_log);
+
+  if (busy_log.size() != quiet_log.size()) begin
+    note_mismatch($sformatf("stream 0: %0d responses with other ports busy, %0d quiet",
+                            busy_log.size(), quiet_log.size()));
+  end else begin
+    foreach (quiet_log[k]) begin
+      if (busy_log[k] != quiet_log[k]) begin
+        note_mismatch($sformatf("stream 0 response %0d: 0x%011h busy, 0x%011h quiet", k,
+                                busy_log[k], quiet_log[k]));
+        break;
+      end
+    end
+  end
+
+  differ = 0;
+  foreach (quiet_log[k]) begin
+    if (k < open_log.size() && open_log[k] != quiet_log[k]) differ++;
+  end
+  $display("buffer clamp changed %0d of %0d QPs against watermarks out of reach", differ,
+           quiet_log.size());
+  if (differ == 0) note_mismatch("the watermarks never changed a QP, the clamp was not reached");
+endtask
+
+// FIRST FRAME OF EACH LEVEL
+// Streams at G = 4, 8 and 16 from a random start state of the RAMs. Frames 0 to 4 reach the
+// first frame of every level at G = 16, whose records are prepared from level state written
+// only by the start.
+task automatic test_levels();
+  if (!$test$plusargs("random_start")) $display("note: run without +random_start");
+  reset_block();
+  set_guard(2000);
+  set_fb_timeout(1500);
+  for (int s = 0; s < 6; s++) config_stream(s, s % NUM_PORTS, 8, default_rate(s, 8), 2 + s / 2);
+  for (int s = 0; s < 6; s++) start_stream(s);
+  wait_active(0, 6);
+  latency_check = 1'b1;
+  run_traffic(0, 6, 6, FE_FREE);
+  check_registers(0, 6);
+endtask
+
+// COMMIT
+// A commit lowers qp_max to 25 and raises the rate of one stream at G = 4 with one HGOP per
+// intra period. Written just before the frame end of frame 1 it is carried by that frame end,
+// written just after it by the frame end of frame 2, and both land on frame 4.
+localparam int COMMIT_QP_MAX = 25;
+
+task automatic commit_run(int s, int first, int count, bit early, int mode, int guard);
+  apb_command command;
+  int rate;
+  int bad_early;
+  int bad_late;
+  logic [15:0] frame;
+  logic [5:0] qp;
+
+  reset_block();
+  set_guard(30000);
+  for (int t = first; t < first + count; t++) begin
+    config_stream(t, t % NUM_PORTS, 8, default_rate(t, 8), 2, 0, 10, 51, 2, 1);
+  end
+  for (int t = first; t < first + count; t++) start_stream(t);
+  wait_active(first, count);
+  set_guard(guard);
+  for (int t = 0; t < NUM_STREAMS; t++) qp_log[t].delete();
+  start_traffic(first, count, 5, mode);
+
+  // new shadow values during frame 1, the commit around the frame end of frame 1
+  rate = default_rate(s, 8);
+  while (stream_frame[s] != 1) @(negedge clk);
+  apb_write(stream_reg(s, OFFSET_CFG0), (s % NUM_PORTS) | (2 << 4) | (10 << 8) |
+                                        (COMMIT_QP_MAX << 16) | (2 << 24));
+  apb_write(stream_reg(s, OFFSET_BITS_PER_FRAME), 2 * rate);
+  if (early) begin
+    fe_mode = FE_OFF;
+    while (!stream_fe_ready(s) || cycle < stream_last_fe[s] + guard - 4) @(negedge clk);
+  end else begin
+    while (stream_frame[s] != 2) @(negedge clk);
+  end
+  apb_access(1'b1, stream_reg(s, OFFSET_CTRL), CTRL_ENABLE | CTRL_COMMIT, 'hF, command);
+  fe_mode = mode;
+  if (early) while (stream_frame[s] != 2) @(negedge clk);
+  $display("commit of stream %0d accepted @%0d, frame end of frame 1 @%0d", s,
+           command.accept_cycle, stream_last_fe[s]);
+  if (early != (command.accept_cycle < stream_last_fe[s])) begin
+    note_mismatch($sformatf("commit @%0d on the wrong side of the frame end @%0d",
+                            command.accept_cycle, stream_last_fe[s]));
+  end
+
+  // a shadow write while the commit is pending, and CTRL.commit
+  apb_write(stream_reg(s, OFFSET_WEIGHTS_B), 'h0909);
+  apb_check(stream_reg(s, OFFSET_CTRL));
+  while (!traffic_done()) @(negedge clk);
+  fe_mode = FE_OFF;
+  check_registers(first, count);
+  apb_check(stream_reg(s, OFFSET_CTRL));
+
+  bad_early = 1;
+  bad_late = 0;
+  for (int k = 0; k < qp_log[s].size(); k++) begin
+    frame = qp_log[s][k][42:27];
+    qp = qp_log[s][k][8:3];
+    if (frame < 4 && qp > COMMIT_QP_MAX) bad_early = 0;
+    if (frame >= 4 && qp > COMMIT_QP_MAX) bad_late++;
+  end
+  if (bad_early) note_mismatch($sformatf("stream %0d: no QP above %0d before frame 4", s,
+                                         COMMIT_QP_MAX));
+  if (bad_late > 0) note_mismatch($sformatf("stream %0d: %0d QPs above %0d from frame 4 on", s,
+                                            bad_late, COMMIT_QP_MAX));
+endtask
+
+task automatic test_commit_quiet();
+  commit_run(0, 0, 1, 1'b1, FE_FREE, 3000);
+  commit_run(0, 0, 1, 1'b0, FE_FREE, 3000);
+endtask
+
+// Stream 63 is the last job of every frame-end transfer, so a commit written just after the
+// frame end is still ahead of that stream's job.
+task automatic test_commit_load();
+  commit_run(NUM_STREAMS - 1, 0, NUM_STREAMS, 1'b1, FE_SYNC, 30000);
+  commit_run(NUM_STREAMS - 1, 0, NUM_STREAMS, 1'b0, FE_SYNC, 30000);
+endtask
+
+// ACCURACY
+// One stream each at G = 4, 8 and 16 with one HGOP per intra period, against the drifting plant
+// with 15% noise per block. The error ratio of an intra period is the difference between the
+// bits fed back for its frames and BITS_PER_FRAME times its frame count, over the latter.
+localparam real ACCURACY_RATIO = 0.08;
+localparam real ACCURACY_PERIODS = 0.90;
+localparam real ACCURACY_TWIN = 0.99;
+
+task automatic test_accuracy();
+  int periods;
+  int frames;
+  int period_frames;
+  int rate;
+  int total;
+  int passing;
+  longint actual;
+  real target;
+  real ratio;
+  real twin_share;
+
+  periods = 4;
+  void'($value$plusargs("periods=%d", periods));
+  frames = 16 * periods;
+  reset_block();
+  set_guard(2000);
+  set_fb_timeout(1800);
+  for (int s = 0; s < 3; s++) config_stream(s, s, 32, default_rate(s, 32), 2 + s, 0, 10, 51, 2, 1);
+  for (int s = 0; s < 3; s++) start_stream(s);
+  wait_active(0, 3);
+  twin_check = 1'b1;
+  run_traffic(0, 3, frames, FE_FREE);
+  wait_quiet();
+  check_registers(0, 3);
+
+  total = 0;
+  passing = 0;
+  for (int s = 0; s < 3; s++) begin
+    period_frames = 1 << (2 + s);
+    rate = default_rate(s, 32);
+    for (int k = 0; k < frames / period_frames; k++) begin
+      actual = 0;
+      for (int f = k * period_frames; f < (k + 1) * period_frames; f++) begin
+        if (frame_bits[s].exists(f)) actual += frame_bits[s][f];
+      end
+      target = real'(rate) * period_frames;
+      ratio = (real'(actual) - target) / target;
+      if (ratio < 0.0) ratio = -ratio;
+      total++;
+      if (ratio <= ACCURACY_RATIO) passing++;
+      else $display("intra period %0d of stream %0d (G = %0d) missed: ratio %0.3f", k, s,
+                    period_frames, ratio);
+    end
+  end
+  twin_share = twin_compared == 0 ? 0.0 : 1.0 - real'(twin_outside) / real'(twin_compared);
+  $display("accuracy: %0d of %0d intra periods within %0.2f (%0.1f%%), twin QP within 1 on %0.2f%% of %0d blocks",
+           passing, total, ACCURACY_RATIO, 100.0 * passing / total, 100.0 * twin_share,
+           twin_compared);
+  if (real'(passing) < ACCURACY_PERIODS * total) begin
+    note_mismatch($sformatf("%0d of %0d intra periods within the error ratio, the specification asks 90%%",
+                            passing, total));
+  end
+  if (twin_compared == 0 || twin_share < ACCURACY_TWIN) begin
+    note_mismatch($sformatf("twin QP within 1 on %0.2f%% of blocks, the specification asks 99%%",
+                            100.0 * twin_share));
+  end
+endtask
+
+// NO RECORD
+// GUARD_CYCLES is lowered below the time the job of a frame takes, because every frame waits
+// for its timeout before the job can read its totals. Frame ends follow each other at the
+// guard, and a request goes out in the cycle of each frame end.
+task automatic test_no_record();
+  logic [NUM_STREAMS-1:0] mask;
+  longint at;
+
+  reset_block();
+  config_stream(0, 0, 2, default_rate(0, 2));
+  start_stream(0);
+  wait_active(0, 1);
+  set_fb_timeout(150);
+  set_guard(160);
+  mask = '0;
+  mask[0] = 1'b1;
+  for (int f = 0; f < 6; f++) begin
+    feedback_rule(0, f, 0, FB_DROP);
+    if (f == 0) send_request(0, 0, f, 0, -1, STATUS_OK);
+    wait_quiet();
+    at = f == 0 ? cycle + 4 : fe_last_cycle + guard_cycles;
+    send_request(0, 0, f + 1, 0, at);
+    send_frame_end(mask, at);
+    wait_quiet();
+  end
+  $display("responses with status NO_RECORD: %0d", status_seen[STATUS_NO_RECORD]);
+  if (status_seen[STATUS_NO_RECORD] == 0) note_mismatch("no request was answered NO_RECORD");
+  check_registers(0, 1);
+endtask
