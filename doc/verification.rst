@@ -22,7 +22,9 @@ test thread never races the clock edge.
 * APB. ``apb_write`` and ``apb_read`` follow APB4 with any number of wait
   states. ``apb_pprot`` carries arbitrary values. Every completed access is
   reported to the model in its completion cycle, and PSLVERR and the read bits
-  the model predicts are compared.
+  the model predicts are compared. Where the model reports a value as unknown
+  (a PSLVERR or an interrupt level it cannot fix in that cycle), the compare is
+  skipped and counted in the summary.
 * Pipelines. Each port sends on a fixed slot grid (48 cycles by default, phase
   12 cycles per port) with optional bursts, so acceptance never depends on
   response timing. Streams are bound to ports and send frames of N blocks in
@@ -41,31 +43,42 @@ test thread never races the clock edge.
   S = xi1 * sqrt((sigma * sqrt(VOD) + sqrt(MAD)) / Q) + xi2 with
   Q = 2^((QP - 4) / 6), drifting sigma, xi1 and xi2, and 15% noise per block.
   A test can drop a feedback, hold it until a chosen cycle, or inject feedback
-  with a bogus tag or an unknown block in a free cycle.
+  with a bogus tag or an unknown block, either in a free cycle or ahead of the
+  port's scheduled feedback. The bits fed back are summed per stream and frame
+  for the accuracy test.
 * Scoreboard. Each port keeps a queue of expected responses. Every response
   is checked for QP, status, stream, frame and block, exactly once and in port
   order, and its tag is then bound in the model. A tag given again while its
   entry still waits for feedback is an error. The latency from acceptance to
   the first cycle the response is valid is measured on every response and
-  bounded at 40 cycles in tests that run at the specified load.
+  bounded at 40 cycles in tests that run at the specified load. Where a test
+  asks for it, the QP of every served response is also compared with the
+  model's real-valued twin.
 * Quiet-point checks. Once nothing has been in flight for 16 cycles, STATUS,
   ERROR, FULLNESS and the four LEDGER registers of each stream, both
   IRQ_SUMMARY words and ``mrc_host_irq`` are compared with the model.
+* Reset noise. A test can drive every valid, ``apb_psel`` and ``apb_penable``
+  high with random payloads while ``rst_n`` is low. Anything the block
+  accepted in reset would then show up as a difference from the model.
 * Watchdog. A test that runs past its clock-edge limit (``+watchdog=N``,
   2,000,000 by default) ends with TEST FAILED. Every test ends with a summary
-  and exactly one of TEST PASSED or TEST FAILED.
+  and exactly one of TEST PASSED or TEST FAILED. A test also fails when the
+  model counts calls it could not accept (``mrcm_protocol_faults``), because
+  the testbench then reported an impossible sequence.
 
 The checker ``mrc_top_checker`` is bound to ``mrc_top`` and holds concurrent
 assertions on the ports:
 
 * every ready and valid output, ``apb_pready`` and ``mrc_host_irq`` are low
-  while the block is in reset, including the two edges of the synchronizer;
+  while the block is in reset, including the two edges of the synchronizer,
+  from the second clock edge of the simulation on;
 * ``mrc_ec_fb_ready`` and ``mrc_pipe_fe_ready`` are high outside reset;
 * on every handshake, valid stays high and the payload stable until ready;
 * a response is valid only while the port has an accepted request without a
   response;
 * APB4 phases: enable only with select, setup followed by access, the access
-  held through wait states, and known read data and PSLVERR at completion.
+  held through wait states, and known read data and PSLVERR at completion
+  (read data of the shadow words excepted, see the readings below).
 
 Tests
 -----
@@ -85,6 +98,15 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - the first TIMESTAMP read against the testbench count, ID and reset
        values, an unlisted address, a request one cycle before and one exactly
        at the cycle the stream turns ACTIVE, latency bound
+   * - ``reset_registers``
+     - right after reset
+     - the reset value of every global register and of STATUS, JOB_FRAME,
+       ERROR and ERROR_ENABLE of every stream
+   * - ``register_scope``
+     - streams 1 and 2, guard 1,000
+     - writes that must not reach other registers: the debug address read
+       back, an error bit left alone by writes elsewhere with that bit in
+       their data, and a flush written together with enable
    * - ``random_init``
      - four streams, three frames, started from a random state of
        ``mrc_top``
@@ -109,9 +131,16 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - every frame end carries all 64 streams, latency at most 40, no request
        stall, each job of the last frame end finished within 30,000 cycles and
        in ascending stream order (JOB_FRAME, JOB_TIME)
-   * - ``lag_256``
+   * - ``full_load_aligned``
+     - as ``full_load`` with all four ports sending in the same cycle, one
+       frame
+     - the specified worst case of the latency bound (40 cycles on the fourth
+       port)
+   * - ``refit_bound``
      - as ``full_load`` with feedback exactly 256 blocks behind, two frames
-     - no request stall, latency at most 40
+     - no request stall, latency at most 40, and every job of the last frame
+       end finished within 30,000 cycles and in ascending stream order
+       (JOB_FRAME, JOB_TIME), with the longest job time printed
    * - ``big_frame``
      - two streams with N = 138,240, the first and last 64 blocks of three
        frames
@@ -121,12 +150,93 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - eight streams, reset in mid-frame with an APB read in flight
      - an APB access and a request both accepted in cycle 0 after the reset,
        then full service after a new start
+   * - ``reset_random_start``
+     - ``reset_mid_traffic`` from a random state of ``mrc_top``
+     - the same, with the first reset taken from an arbitrary state
+   * - ``reset_quiet``
+     - four streams, three resets: with every input valid in reset, with only
+       an APB write in its access phase, and with only feedback in flight
+     - no port ready in reset (top checker), no transfer taken in reset,
+       reset values after each reset, full service after a new start
    * - ``errors_isolation``
      - ``full_load`` twice from reset, the second time with a dropped
        feedback, a wrong-port request, a MAD above ``MAD_MAX``, feedback for
        an unknown block and a bogus tag, all on stream 5
      - every other stream's QP sequence identical in both runs, both runs
        matching the model, errors charged to stream 5 only
+   * - ``isolation``
+     - eight streams, stream 5 alone on port 1, twice from reset; in the
+       second run stream 5 is flushed with a request in flight, rewritten
+       while DISABLED with twice the rate and G = 8, restarted, sent MAD, VOD,
+       P0 and a block index out of range, and sent feedback with an unused
+       tag and with a live tag and an unknown block
+     - every other stream's QP sequence identical in both runs, both runs
+       matching the model, ERROR set on stream 5 only, IRQ_SUMMARY and
+       ``mrc_host_irq`` showing stream 5 only
+   * - ``isolation_collide``
+     - as ``isolation`` with streams 1 and 5 sharing port 1 and feedback
+       landing one cycle before a request slot; in the second run two bogus
+       feedbacks of stream 5 take 24 of stream 1's feedback cycles
+     - the same compare. Stream 1's feedback then counts one request later,
+       which rule 2 lets change its QPs, so a difference here is the known
+       limitation of a coder that delays one stream's feedback for another's
+   * - ``error_table``
+     - streams 0 to 3 and the DISABLED stream 10, guard 1,000, every
+       ERROR_ENABLE bit set
+     - each error of the table raised alone (18 cases: MAD, VOD, P0 and block
+       index clamped, NOT_ACTIVE, WRONG_PORT, BAD_FRAME, unknown feedback with
+       a tag beyond the pool, a retired entry, another block, frame, stream or
+       port, FE_IGNORED on a DISABLED stream and too early, BUF_OVERFLOW,
+       BUF_UNDERFLOW, FB_TIMEOUT), then seen in the response status, ERROR,
+       IRQ_SUMMARY and ``mrc_host_irq``, and cleared by W1C with the interrupt
+       falling. Live entries stay untouched by the unknown feedback.
+   * - ``no_record``
+     - one stream, GUARD_CYCLES 160 and FB_TIMEOUT 150 after the start, every
+       frame waiting for its timeout, a frame end and a request in the cycle
+       the guard allows
+     - a NO_RECORD response with its error bit
+   * - ``meetings``
+     - streams 0 and 1, guard 1,000, directed transfers
+     - each row of the specification's meetings table in an exact cycle (frame
+       end and request, request and feedback, request and flush write,
+       feedback in the timeout cycle, frame end and feedback with an empty
+       buffer), with a failure if the meeting is not reached
+   * - ``buffer_clamp``
+     - stream 0 alone on port 0 with watermarks 200 bits above and 600 below
+       its initial fullness, frames ended in fixed cycles, three runs: quiet,
+       ports 1 to 3 loaded at one request per 12 cycles, and watermarks out of
+       reach
+     - stream 0's QPs identical quiet and loaded, and different from the run
+       without reachable watermarks, so the clamp was used
+   * - ``levels``
+     - two streams each at G = 4, 8 and 16, six frames, from a random state of
+       ``mrc_top``
+     - the first frame of every level after the start, whose record comes from
+       level state written only by the start
+   * - ``commit_quiet``
+     - one stream at G = 4 with one HGOP per intra period, twice from reset; a
+       commit lowering ``qp_max`` to 25 and doubling the rate, written two
+       cycles before the frame end of frame 1 and then just after it
+     - both commits land on frame 4: no QP above 25 from frame 4 on and some
+       before, all matching the model, CTRL.commit and a refused shadow write
+       while the commit is pending
+   * - ``commit_load``
+     - as ``commit_quiet`` on stream 63 of 64 streams under full load, whose
+       job is the last of every frame-end transfer
+     - the same, with the job of the deciding frame end running long after
+       the commit
+   * - ``accuracy``
+     - one stream each at G = 4, 8 and 16 with one HGOP per intra period, N =
+       32, 64 frames (``+periods=N`` sets the G = 16 periods), the drifting
+       plant with 15% noise
+     - error ratio at most 0.08 in 90% of intra periods, listing the periods
+       that miss, and QP within 1 of the model's real-valued twin on 99% of
+       served blocks
+   * - ``regs_header``
+     - right after reset, before any write
+     - every address in ``sw/include/mrc_regs.h`` and a set of unlisted ones
+       read once, judged by ``dv/tests/cases/regs_header_check.c`` (reset
+       value, decode or PSLVERR) and by the model
    * - ``gating``
      - streams 0 to 2, guard 1,000
      - status codes INACTIVE (DISABLED, STARTING, FLUSHING), PORT, FRAME and
@@ -155,8 +265,13 @@ tests above we want to see:
 * a full request FIFO on every port;
 * BUF_OVERFLOW and BUF_UNDERFLOW on a stream.
 
-These are not yet collected in covergroups, and the meetings of transfers in
-one cycle are only reached by chance in the random traffic.
+The meetings of transfers in one cycle are placed by ``meetings``, which
+prints each one it reaches and fails on one it misses. ``error_table`` prints
+each error case it sees. ``buffer_clamp`` prints how many QPs the watermarks
+changed and ``isolation_collide`` how many feedbacks it moved. A request in
+the same cycle as an enable write, a full request FIFO on every port and the
+NO_RECORD status are not reached by any test, and none of these points is
+collected in covergroups yet.
 
 Readings of the specification
 -----------------------------
@@ -180,24 +295,89 @@ below.
   its start work outlasts the guard.
 * ``MAD_MAX`` and the other limits read when a request is served are written
   only while no request is outstanding.
+* A shadow word read before its first write may return X in simulation,
+  because the shadow RAM is not reset. Its PSLVERR must still be known.
+* The error ratio of an intra period is the difference between the bits fed
+  back for its frames and ``BITS_PER_FRAME`` times its frame count, divided by
+  the latter, with one HGOP per intra period.
+* Under a random start state the port checker skips the first clock edge. A
+  flop whose asynchronous reset starts low sees no edge on it in simulation
+  and clears only at that edge, where real flops would already be clear.
 
 Running
 -------
 
 The testbench file list is ``dv/tb.f``, the top module is ``tb`` and the
-model is compiled in through DPI-C. ``make test`` runs every line of
-``dv/tests/list``. The ``random_init`` line carries ``+random_start``, for which
-the run script must give ``mrc_top`` a random start state in the simulator.
+model is compiled in through DPI-C. ``regs_header`` also needs
+``dv/tests/cases/regs_header_check.c`` among the C sources of
+``dv/model.list``. Without it the test stops at its first call into C and
+fails. ``make test`` runs every line of ``dv/tests/list``. The lines of
+``random_init``, ``reset_random_start`` and ``levels`` carry
+``+random_start``, for which the run script gives ``mrc_top`` a random start
+state in the simulator.
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - buffer predictions of one stream depending on arbitration
+     - ``buffer_clamp``
+   * - record of a level's first frame prepared from stale RAM
+     - ``levels``
+   * - letterbox frame and the zero share
+     - ``letterbox``, ``fade_to_black``
+   * - fit and alloc on one level word, consecutive jobs of one stream
+     - ``full_load``, ``refit_bound`` (jobs in order and within the bound)
+   * - a lost feedback making later feedback unknown
+     - ``error_table``, ``errors_isolation``, ``timeout``
+   * - a bogus feedback moving another stream's feedback
+     - ``isolation_collide``
+   * - a held stream blocking its port
+     - ``errors_isolation``, ``isolation``
+   * - entropy coder exactly 256 blocks behind
+     - ``refit_bound``
+   * - a target at or below xi2
+     - not covered by a directed test yet
+   * - block path latency
+     - latency bound in ``full_load``, ``full_load_aligned``, ``refit_bound``,
+       ``letterbox``, ``fade_to_black``
+   * - the frame record in one word
+     - ``full_load``
+   * - two blocks of one stream close together
+     - ``burst_same_stream``
+   * - 138,240 blocks per frame
+     - ``big_frame``
+   * - commit landing on a frame that depends on load
+     - ``commit_quiet``, ``commit_load``
+   * - flushing a held stream, a request after a flush
+     - ``gating``, ``isolation``, ``meetings``
+   * - a timeout depending on other streams' jobs
+     - ``timeout``, ``meetings``
 
 Not yet checked
 ---------------
 
-* The accuracy targets (error ratio and QP against a real-valued model) need
-  the fit and the budget allocation, which are not built.
-* Commit and the deferred reconfiguration of a stream are not built, so the
-  flush, rate change and HGOP change of stream 5 in the isolation use case are
-  not yet part of ``errors_isolation``.
+* ``accuracy`` does not yet reach the error-ratio target and is listed in
+  ``dv/tests/known_issues`` with its figures until it does.
+* Commit is not applied by the block yet, so ``commit_quiet`` and
+  ``commit_load`` are listed as known issues.
+* Whether a frame of the old generation that was closed before a flush still
+  times out, and sets FB_TIMEOUT, is not settled by the specification. The
+  block does and the model does not, so ``isolation`` is listed as a known
+  issue on that bit alone.
+* ``isolation_collide`` shows the accepted limitation that a coder delaying
+  one stream's feedback for another's changes the first stream's QPs.
 * History contents are compared only where the model predicts them.
+* NO_RECORD is not reached. A frame end is taken only once the stream's
+  previous job has finished, and that job writes the record of the frame after
+  next, so every frame has its record when it begins. ``no_record`` is listed
+  as a known issue until the specification says how the status can arise.
+* Directed tests of a target at or below xi2, of a full request FIFO on every
+  port and of a request in the cycle of an enable write are still to come.
 
 Coverage
 --------
