@@ -442,10 +442,10 @@ reach. The STREAM status bin is excluded for the same reason.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` over the 15 tests of the list, with every
-top-level test but ``reset_registers`` and ``register_scope`` failing as a
-known issue (the RTL does not yet have the budget allocation the model
-follows).
+The last run of ``make coverage`` (JOBS=2) built the tree just after the
+model fit and budget allocation RTL had landed, and ran the 15 tests then in
+the list. Every test passed but ``random_init`` (see below). The tests added
+after that run are not in these figures.
 
 .. list-table::
    :header-rows: 1
@@ -463,54 +463,57 @@ follows).
      - 94.4% (301/319)
      - 96.7% (145/150)
    * - ``mrc_ledger``
-     - 100.0% (67/67)
+     - 98.5% (67/68)
      - 97.3% (107/110)
    * - ``mrc_ctx``
-     - 90.9% (30/33)
+     - 97.0% (32/33)
      - 95.8% (23/24)
    * - ``mrc_fit``
-     - 94.2% (49/52)
-     - 98.9% (87/88)
+     - 84.2% (239/284)
+     - 87.4% (402/460)
    * - ``mrc_alloc``
-     - 93.6% (44/47)
-     - 90.3% (56/62)
+     - 90.3% (195/216)
+     - 91.1% (204/224)
    * - shared
-     - 100.0% (339/339)
-     - 100.0% (50/50)
+     - 71.9% (471/655)
+     - 97.3% (72/74)
    * - total
-     - 96.1% (1044/1086)
-     - 94.0% (663/705)
+     - 84.2% (1519/1804)
+     - 90.9% (1148/1263)
 
-Both totals meet the target, but ``make coverage`` fails because eight cover
-points are unhit. These holes are open, with the test that would close each:
+The line total is below the target, and eight cover points are unhit, so
+``make coverage`` fails. These cover points are open, with the test that
+would close each:
 
-* NO_RECORD: no test sets ``GUARD_CYCLES`` below the job time. A test that
-  does, and sends the first request of frame 2 early, would hit it.
-* BUF_OVERFLOW: no stream's fullness passes ``BUF_SIZE``. A stream with a small
-  ``BUF_SIZE`` and a high plant rate would set it.
+* NO_RECORD: no test set ``GUARD_CYCLES`` below the job time.
+* BUF_OVERFLOW: no stream's fullness passed ``BUF_SIZE``.
 * A frame end and a request of one stream in one cycle, and a request in the
   cycle of a flush or enable write of its stream: the random traffic never
-  meets them. They need directed placement in an exact cycle.
-* A full request FIFO on ports 1 to 3: only port 0 fills. Back-to-back
+  met them. They need directed placement in an exact cycle.
+* A full request FIFO on ports 1 to 3: only port 0 filled. Back-to-back
   bursts longer than the 8-entry FIFO on each port would fill them.
 
-The largest holes in the line and branch figures are these:
+The largest line and branch holes are these:
 
-* ``mrc_regs``: writes of ``VOD_MAX``, ``P0_MAX``, ``BLOCK_CAP``,
-  ``FALLBACK_QP``, ``INITQP_THRESH``, ``INITQP_QP`` and the ``DEF_*`` registers,
-  the unmapped fourth word of each ``DEF_*`` group, ``JOB_TIME`` before a job
-  has finished and three branches of the shadow access path.
+* ``mrc_exp2_rom`` (176 of 257 entries unhit) and ``mrc_fit_predict`` (66
+  points): the fit sees few distinct mean QPs and predictor cases.
+* ``mrc_alloc_budget`` (29 points) and ``mrc_fit_engine`` (19 points).
+* ``mrc_regs`` (29 points): writes of ``VOD_MAX``, ``P0_MAX``, ``BLOCK_CAP``,
+  ``FALLBACK_QP``, ``INITQP_THRESH``, ``INITQP_QP`` and the ``DEF_*``
+  registers, the unmapped fourth word of each ``DEF_*`` group and
+  ``JOB_TIME`` before a job has finished.
+* ``mrc_inv1p0_rom`` (18 entries): P0 values 1 to 6, 225, 227 and 244 to 253
+  never occur.
 * ``mrc_arb``: the response FIFO (the 61-bit ``mrc_fifo``) is never written,
   because no port ever has two responses waiting. Bursts under response
   backpressure would fill it.
-* ``mrc_inv1p0_rom``: P0 values 1 to 6, 225, 227 and 244 to 253 never occur.
 * ``mrc_blk``: P0 above ``P0_MAX``, a zero-complexity block whose level has a
   previous complexity of zero or whose frame has one block, QP limits that
   cross the frame and buffer bounds, and a zero block cap.
-* ``mrc_ctx``: debug reads of the budget bank, of bank numbers 6 and 7, and of
-  addresses out of range.
-* ``mrc_ledger``: the pool's write-to-read forwarding (``forward_s1``) and one
-  timeout branch of the stream counters.
+
+The run took 814 s on a machine shared with other jobs (load average 40 to
+80 on eight cores), of which the build took 211 s. The three load tests take
+most of the rest.
 
 Limits
 ~~~~~~
@@ -523,5 +526,6 @@ Limits
   they are reset only by the first clock edge in reset. The in-reset
   assertions must skip that edge. Its data still counts, because a run ends
   only at its thousandth error.
-* The hole list reads the current sources, so its text is wrong for a file
-  that changed between the build and the check.
+* The hole list and the exclusions read the current sources, so a file that
+  changes between the build and the check shows the wrong text, and its
+  exclusions may match no point.

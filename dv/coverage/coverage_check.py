@@ -9,10 +9,11 @@ UNITS = ["mrc_regs", "mrc_arb", "mrc_blk", "mrc_ledger", "mrc_ctx", "mrc_fit", "
 CODE_TYPES = ("line", "branch")
 POINT_PATTERN = re.compile(r"^C '(.*)' (\d+)$")
 SUMMARY_PATTERN = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
-EXCLUSION_PATTERN = re.compile(r"^(\S+):(\d+)\s+(line|branch)/(\S+)\s+(.*?)\s+#\s+(\S.*)$")
+EXCLUSION_PATTERN = re.compile(r"^(\S+)\s+(line|branch)/(\S+)\s+(.*?)\s+#\s+(\S.*)$")
 COVER_EXCLUSION_PATTERN = re.compile(r"^cover\s+(\S+)\s+#\s+(\S.*)$")
 MODULE_PATTERN = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
 INSTANCE_PATTERN = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
+COVERGROUP_PATTERN = re.compile(r"^\s*covergroup\s+(\w+)", re.MULTILINE)
 
 
 class CheckError(Exception):
@@ -108,26 +109,29 @@ def read_exclusions(path):
             continue
         match = EXCLUSION_PATTERN.match(line)
         if not match:
-            raise CheckError(f"{path}:{number}: expected 'FILE:LINE TYPE/KIND TEXT # reason'"
+            raise CheckError(f"{path}:{number}: expected 'FILE TYPE/KIND TEXT # reason'"
                              f" or 'cover BIN # reason': {raw}")
-        code.append({"file": match.group(1), "line": match.group(2), "type": match.group(3),
-                     "kind": match.group(4), "text": match.group(5), "reason": match.group(6),
+        code.append({"file": match.group(1), "type": match.group(2), "kind": match.group(3),
+                     "text": match.group(4), "reason": match.group(5),
                      "where": f"{path}:{number}", "matched": 0})
     return code, cover
 
 
-def check_exclusion_text(exclusion, sources):
+# The text must name exactly one line of its file, so an exclusion follows its line when the
+# file changes and never lands on another.
+def locate_exclusion(exclusion, sources):
     lines = sources.get(exclusion["file"])
     if lines is None:
         path = pathlib.Path(exclusion["file"])
         if not path.exists():
             raise CheckError(f"{exclusion['where']}: {path} does not exist")
         lines = sources[exclusion["file"]] = path.read_text().splitlines()
-    number = int(exclusion["line"])
-    found = lines[number - 1].strip() if 0 < number <= len(lines) else ""
-    if found != exclusion["text"]:
-        raise CheckError(f"{exclusion['where']}: line {number} of {exclusion['file']} reads"
-                         f" '{found}', not '{exclusion['text']}'; the exclusion is stale")
+    numbers = [str(index + 1) for index, line in enumerate(lines)
+               if line.strip() == exclusion["text"]]
+    if len(numbers) != 1:
+        raise CheckError(f"{exclusion['where']}: '{exclusion['text']}' is on {len(numbers)} lines"
+                         f" of {exclusion['file']}, not on exactly one")
+    exclusion["line"] = numbers[0]
 
 
 def excluded_by(fields, exclusions):
@@ -195,7 +199,7 @@ def check(args):
     code_exclusions, cover_exclusions = read_exclusions(args.exclusions)
     sources = {}
     for exclusion in code_exclusions:
-        check_exclusion_text(exclusion, sources)
+        locate_exclusion(exclusion, sources)
     units = unit_of_files(args.rtl)
     rtl_prefix = args.rtl.as_posix().rstrip("/") + "/"
 
@@ -274,6 +278,10 @@ def check(args):
         report.append(f"  {name:48} {bins[name]:10}  {verdict}")
     for name in sorted(set(cover_exclusions) - set(bins)):
         failures.append(f"cover exclusion {name} names no bin")
+    groups = {name.split(".")[0] for name in bins}
+    for group in COVERGROUP_PATTERN.findall(args.covergroups.read_text()):
+        if group not in groups:
+            failures.append(f"covergroup {group} of {args.covergroups} has no bin in the data")
 
     # HOLES
     report += ["", f"Holes ({len(holes)} points)"]
