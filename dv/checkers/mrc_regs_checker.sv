@@ -81,8 +81,16 @@ module mrc_regs_checker
   assert property (@(posedge clk) disable iff (!armed_q) apb_pslverr |-> apb_pready)
   else $error("mrc_regs_checker: PSLVERR without PREADY");
 
+  // The first edge after power-up still samples power-up values, because a
+  // reset that starts low gives the asynchronous clears no edge to act on.
+  logic edge_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    edge_seen <= 1'b1;
+  end
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready && !mrc_host_irq && !regs_fe_valid &&
+  assert property (@(posedge clk) edge_seen && !rst_n |-> !apb_pready && !mrc_host_irq && !regs_fe_valid &&
                    !regs_fit_start_valid && !regs_alloc_shadow_ready && !regs_ctx_dbg_valid)
   else $error("mrc_regs_checker: output active in reset");
 
