@@ -61,6 +61,7 @@ module mrc_ledger
 );
 
   localparam int unsigned INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam int unsigned DELTA_W = BITS_W + 1;
 
   if (NUM_STREAMS > MAX_STREAMS || NUM_PORTS > MAX_PORTS) begin : g_size_check
     $error("mrc_ledger: NUM_STREAMS or NUM_PORTS beyond the package limits");
@@ -88,11 +89,13 @@ module mrc_ledger
   logic [NUM_PORTS-1:0] match_kill_s2;
   logic [NUM_PORTS-1:0] count_s2;
   logic [NUM_PORTS-1:0] unknown_s2;
-  logic [NUM_STREAMS-1:0][NUM_PORTS-1:0] hit_s3;  // counted feedback by stream
-  logic [NUM_PORTS-1:0] slot_s3;
-  logic [NUM_PORTS-1:0][BITS_W-1:0] bits_s3;
-  logic [NUM_PORTS-1:0][ALLOC_W-1:0] alloc_s3;
-  logic [NUM_PORTS-1:0][FBITS_W-1:0] delta_s3;  // bits minus allocation
+  logic [NUM_PORTS-1:0][DELTA_W-1:0] delta_s2;  // bits minus allocation
+
+  // COUNTED FEEDBACK BY STREAM, ZERO WITHOUT A COUNT
+  logic [NUM_STREAMS-1:0][1:0] fb_slot_hit_s3;
+  logic [NUM_STREAMS-1:0][BITS_W-1:0] fb_bits_s3;
+  logic [NUM_STREAMS-1:0][ALLOC_W-1:0] fb_alloc_s3;
+  logic [NUM_STREAMS-1:0][DELTA_W-1:0] fb_delta_s3;
 
   // SERVED WRITEBACK
   typedef struct packed {
@@ -228,27 +231,50 @@ module mrc_ledger
         match_gen_s2[port] == gen_accept_s2[port] && slot_holds_s2 && !slot_expired_s2 && owner_s2;
     assign unknown_s2[port] = match_valid_s2[port] && !match_hit_s2[port] && in_range_s2;
 
-    // COUNT REGISTER
-    // The stream decode is registered here because the bits and allocation
-    // already fan out to every stream's adders in the next stage.
-    for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_hit
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          hit_s3[stream][port] <= 1'b0;
-        end else begin
-          hit_s3[stream][port] <= count_s2[port] && stream_s2 == STREAM_W'(stream);
+    // The difference for the correction is taken here, which leaves the
+    // per-stream update with a two-operand sum.
+    assign delta_s2[port] = DELTA_W'(match_fb_s2[port].bits) - DELTA_W'(match_alloc_s2[port]);
+
+  end
+
+  // COUNT REGISTER
+  // Each stream registers its own copy of the counted feedback, zero when
+  // nothing counts. The count then reaches the stream adders as plain flop
+  // outputs, instead of as a select fanned out to every bit of every sum.
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_count
+
+    logic [1:0] slot_hit;
+    logic [BITS_W-1:0] bits;
+    logic [ALLOC_W-1:0] alloc;
+    logic [DELTA_W-1:0] delta;
+
+    // The owner rule leaves at most one port counting for a stream.
+    always_comb begin
+      slot_hit = '0;
+      bits     = '0;
+      alloc    = '0;
+      delta    = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (count_s2[port] && match_fb_s2[port].stream == STREAM_W'(stream)) begin
+          slot_hit[match_fb_s2[port].frame[0]] = 1'b1;
+          bits |= match_fb_s2[port].bits;
+          alloc |= match_alloc_s2[port];
+          delta |= delta_s2[port];
         end
       end
     end
 
-    // The difference for the correction is taken here, which leaves the
-    // per-stream update with a two-operand sum.
-    always_ff @(posedge clk) begin
-      if (count_s2[port]) begin
-        slot_s3[port]  <= slot_select_s2;
-        bits_s3[port]  <= match_fb_s2[port].bits;
-        alloc_s3[port] <= match_alloc_s2[port];
-        delta_s3[port] <= FBITS_W'(match_fb_s2[port].bits) - FBITS_W'(match_alloc_s2[port]);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fb_slot_hit_s3[stream] <= '0;
+        fb_bits_s3[stream]     <= '0;
+        fb_alloc_s3[stream]    <= '0;
+        fb_delta_s3[stream]    <= '0;
+      end else begin
+        fb_slot_hit_s3[stream] <= slot_hit;
+        fb_bits_s3[stream]     <= bits;
+        fb_alloc_s3[stream]    <= alloc;
+        fb_delta_s3[stream]    <= delta;
       end
     end
 
@@ -283,20 +309,7 @@ module mrc_ledger
         alloc_ledger_cfg.stream == STREAM_W'(stream);
     assign stream_wb[stream] = served_wb_valid_q && served_wb_q.stream == STREAM_W'(stream);
 
-    logic [FBITS_W-1:0] fb_delta;
-
-    always_comb begin
-      fb_delta = '0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (hit_s3[stream][port]) begin
-          fb_delta |= delta_s3[port];
-        end
-      end
-    end
-
-    mrc_ledger_stream #(
-        .NUM_PORTS(NUM_PORTS)
-    ) u_stream (
+    mrc_ledger_stream u_stream (
         .clk             (clk),
         .rst_n           (rst_n),
         .setup_valid     (stream_setup[stream]),
@@ -307,11 +320,10 @@ module mrc_ledger
         .fe_expire_now   (fe_expire_now),
         .fe_expire_next  (fe_expire_next),
         .timestamp_low   (regs_timestamp[CYCLES_W-1:0]),
-        .fb_hit          (hit_s3[stream]),
-        .fb_slot         (slot_s3),
-        .fb_bits         (bits_s3),
-        .fb_alloc        (alloc_s3),
-        .fb_delta        (fb_delta),
+        .fb_slot_hit     (fb_slot_hit_s3[stream]),
+        .fb_bits         (fb_bits_s3[stream]),
+        .fb_alloc        (fb_alloc_s3[stream]),
+        .fb_delta        (fb_delta_s3[stream]),
         .wb_valid        (stream_wb[stream]),
         .wb_slot         (served_wb_q.slot),
         .wb_alloc        (served_wb_q.alloc),

@@ -78,13 +78,14 @@ module mrc_ledger_pool
   logic wb_in_range;
   logic [ADDR_W-1:0] write_addr;
   entry_t write_entry;
-  logic forward_s1;
+  logic wb_valid_q;
+  logic [TAG_INDEX_W-1:0] wb_index_q;
+  logic collide_s1;
+  logic written_late_s1;
   logic fb_valid_q2;
   mrc_fb_t fb_q2;
   logic fb_in_range_q2;
-  logic forward_q2;
-  entry_t forward_entry_q2;
-  entry_t read_entry;
+  logic written_late_q2;
   entry_t entry_s2;
   logic [TAG_INDEX_W-1:0] index_s2;
   logic [LOOKUP_ROWS-1:0] lookup_live;
@@ -220,9 +221,32 @@ module mrc_ledger_pool
 
   assign fb_stream_s1 = fb_q1.stream;
 
+  // WRITEBACK AGE
+  // An entry is matchable only by feedback accepted after the cycle of its
+  // writeback. The writebacks of the acceptance cycle and of the cycle after
+  // it are already in the filled bits at the match, so they are tracked here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= wb_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_valid) begin
+      wb_index_q <= wb.tag.index;
+    end
+  end
+
+  assign collide_s1 = wb_valid && wb.tag.index == fb_q1.tag.index;
+  assign written_late_s1 = collide_s1 || (wb_valid_q && wb_index_q == fb_q1.tag.index);
+
   // POOL READ AND WRITE
+  // The macro returns an undefined word when one row is read and written at
+  // the same edge. Such an entry cannot match, so its read is skipped.
   assign fb_in_range_s1 = 32'(fb_q1.tag.index) < DEPTH;
-  assign read_s1 = fb_valid_q1 && fb_in_range_s1;
+  assign read_s1 = fb_valid_q1 && fb_in_range_s1 && !collide_s1;
   assign read_addr_s1 = ADDR_W'(fb_q1.tag.index);
 
   assign wb_in_range = 32'(wb.tag.index) < DEPTH;
@@ -236,10 +260,6 @@ module mrc_ledger_pool
           kill: wb.kill
       };
 
-  // The macro returns an undefined word when one row is read and written at
-  // the same edge, so such a read takes the written word from a bypass.
-  assign forward_s1 = read_s1 && wb_valid && wb.tag.index == fb_q1.tag.index;
-
   mrc_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH($bits(entry_t))
@@ -247,7 +267,7 @@ module mrc_ledger_pool
       .clk  (clk),
       .re   (read_s1),
       .raddr(read_addr_s1),
-      .rdata(read_entry),
+      .rdata(entry_s2),
       .we   (wb_valid && wb_in_range),
       .waddr(write_addr),
       .wdata(write_entry)
@@ -264,19 +284,12 @@ module mrc_ledger_pool
 
   always_ff @(posedge clk) begin
     if (fb_valid_q1) begin
-      fb_q2          <= fb_q1;
-      fb_in_range_q2 <= fb_in_range_s1;
-      forward_q2     <= forward_s1;
+      fb_q2           <= fb_q1;
+      fb_in_range_q2  <= fb_in_range_s1;
+      written_late_q2 <= written_late_s1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (forward_s1) begin
-      forward_entry_q2 <= write_entry;
-    end
-  end
-
-  assign entry_s2 = forward_q2 ? forward_entry_q2 : read_entry;
   assign index_s2 = fb_q2.tag.index;
 
   // Entry flags are read in this stage, after any retire of the cycle
@@ -286,7 +299,7 @@ module mrc_ledger_pool
   assign lookup_live = LOOKUP_ROWS'(entry_live_q);
   assign lookup_filled = LOOKUP_ROWS'(entry_filled_q);
   assign lookup_reuse = (LOOKUP_ROWS * TAG_REUSE_W)'(entry_reuse_q);
-  assign state_hit_s2 = fb_in_range_q2 && lookup_live[index_s2[ADDR_W-1:0]] &&
+  assign state_hit_s2 = fb_in_range_q2 && !written_late_q2 && lookup_live[index_s2[ADDR_W-1:0]] &&
       lookup_filled[index_s2[ADDR_W-1:0]] &&
       lookup_reuse[index_s2[ADDR_W-1:0]] == fb_q2.tag.reuse;
   assign fields_hit_s2 = entry_s2.stream == fb_q2.stream && entry_s2.frame == fb_q2.frame &&

@@ -2,7 +2,7 @@
 module mrc_ledger_stream
   import mrc_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = DEF_NUM_PORTS
+    localparam int unsigned DELTA_W = BITS_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,12 +19,11 @@ module mrc_ledger_stream
     input logic                fe_expire_next,  // timeout of 1 cycle
     input logic [CYCLES_W-1:0] timestamp_low,
 
-    // Counted feedback, at most one port
-    input logic [NUM_PORTS-1:0]              fb_hit,
-    input logic [NUM_PORTS-1:0]              fb_slot,
-    input logic [NUM_PORTS-1:0][ BITS_W-1:0] fb_bits,
-    input logic [NUM_PORTS-1:0][ALLOC_W-1:0] fb_alloc,
-    input logic [  FBITS_W-1:0]              fb_delta,  // bits minus allocation of the hit port
+    // Counted feedback, zero when none counts
+    input logic        [        1:0] fb_slot_hit,
+    input logic        [ BITS_W-1:0] fb_bits,
+    input logic        [ALLOC_W-1:0] fb_alloc,
+    input logic signed [DELTA_W-1:0] fb_delta,     // bits minus allocation
 
     // Served writeback
     input logic               wb_valid,
@@ -85,11 +84,7 @@ module mrc_ledger_stream
   logic [1:0] timer_pending_q;  // deadline seen one and two cycles ago
 
   logic fb_any;
-  logic [1:0] slot_fb_hit;
   logic [1:0] slot_wb_hit;
-  logic fb_sel_slot;
-  logic [BITS_W-1:0] fb_sel_bits;
-  logic [ALLOC_W-1:0] fb_sel_alloc;
   logic closing_slot;
   logic timer_hit;
   logic timeout_fire;
@@ -98,21 +93,7 @@ module mrc_ledger_stream
   logic signed [BUFFER_W-1:0] level_drained;
   logic signed [BUFFER_W-1:0] level_over;
 
-  // FEEDBACK SELECT
-  always_comb begin
-    fb_sel_slot  = 1'b0;
-    fb_sel_bits  = '0;
-    fb_sel_alloc = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (fb_hit[port]) begin
-        fb_sel_slot |= fb_slot[port];
-        fb_sel_bits |= fb_bits[port];
-        fb_sel_alloc |= fb_alloc[port];
-      end
-    end
-  end
-
-  assign fb_any = |fb_hit;
+  assign fb_any = |fb_slot_hit;
 
   // TIMEOUT
   // The deadline is the cycle after the timeout cycle. The slot stops
@@ -142,23 +123,22 @@ module mrc_ledger_stream
   end
 
   // SLOT UPDATE
-  assign slot_fb_hit = fb_any ? (fb_sel_slot ? 2'b10 : 2'b01) : 2'b00;
   assign slot_wb_hit = wb_valid ? (wb_slot ? 2'b10 : 2'b01) : 2'b00;
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
       slot_d[slot] = slot_q[slot];
 
-      if (slot_fb_hit[slot]) begin
-        slot_d[slot].committed  = slot_q[slot].committed + FBITS_W'(fb_sel_bits);
-        slot_d[slot].correction = slot_q[slot].correction + fb_delta;
+      if (fb_slot_hit[slot]) begin
+        slot_d[slot].committed  = slot_q[slot].committed + FBITS_W'(fb_bits);
+        slot_d[slot].correction = slot_q[slot].correction + FBITS_W'(fb_delta);
       end
-      if (slot_fb_hit[slot] || slot_wb_hit[slot]) begin
+      if (fb_slot_hit[slot] || slot_wb_hit[slot]) begin
         slot_d[slot].outstanding = slot_q[slot].outstanding + BLOCK_W'(slot_wb_hit[slot]) -
-            BLOCK_W'(slot_fb_hit[slot]);
+            BLOCK_W'(fb_slot_hit[slot]);
         slot_d[slot].out_alloc = slot_q[slot].out_alloc +
             (slot_wb_hit[slot] ? FBITS_W'(wb_alloc) : '0) -
-            (slot_fb_hit[slot] ? FBITS_W'(fb_sel_alloc) : '0);
+            (fb_slot_hit[slot] ? FBITS_W'(fb_alloc) : '0);
       end
       if (slot_wb_hit[slot]) begin
         slot_d[slot].alloc = slot_q[slot].alloc + FBITS_W'(wb_alloc);
@@ -202,11 +182,9 @@ module mrc_ledger_stream
   // BUFFER LEVEL
   // Feedback of the cycle before a frame end lands with it, and is added
   // before the drain.
-  assign level_fed = fullness_q + (fb_any ? FBITS_W'(fb_sel_bits) : '0);
-  assign level_drained = BUFFER_W'(fullness_q) + (fb_any ? BUFFER_W'(fb_sel_bits) : '0) -
-      BUFFER_W'(bits_per_frame_q);
-  assign level_over = BUFFER_W'(fullness_q) + (fb_any ? BUFFER_W'(fb_sel_bits) : '0) -
-      BUFFER_W'(buf_size_q);
+  assign level_fed = fullness_q + FBITS_W'(fb_bits);
+  assign level_drained = BUFFER_W'(fullness_q) + BUFFER_W'(fb_bits) - BUFFER_W'(bits_per_frame_q);
+  assign level_over = BUFFER_W'(fullness_q) + BUFFER_W'(fb_bits) - BUFFER_W'(buf_size_q);
 
   assign overflow = fb_any && !setup_valid && level_over > 0;
   assign underflow = fe_valid && !setup_valid && level_drained < 0;
@@ -238,7 +216,7 @@ module mrc_ledger_stream
           alloc_total_q <= alloc_total_q + FBITS_W'(wb_alloc);
         end
         if (fb_any || timeout_fire) begin
-          released_q <= released_q + (fb_any ? FBITS_W'(fb_sel_alloc) : '0) + timeout_alloc;
+          released_q <= released_q + FBITS_W'(fb_alloc) + timeout_alloc;
         end
       end
     end

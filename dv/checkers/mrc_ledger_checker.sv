@@ -20,15 +20,15 @@ module mrc_ledger_checker
     input mrc_tag_t   [NUM_PORTS-1:0] ledger_arb_free_tag,
     input logic       [NUM_PORTS-1:0] match_hit_s2,
     input mrc_fb_t    [NUM_PORTS-1:0] match_fb_s2,
+    input logic       [NUM_PORTS-1:0] count_s2,
     input logic                       blk_ledger_wb_valid,
     input mrc_wb_t                    blk_ledger_wb,
     input logic                       arb_blk_issue_valid,
     input mrc_issue_t                 arb_blk_issue,
     input logic                       served_wb_slot,
 
-    // Counted feedback
-    input logic [NUM_STREAMS-1:0][NUM_PORTS-1:0] hit_s3,
-    input logic [  NUM_PORTS-1:0]                slot_s3,
+    // Counted feedback by stream and slot
+    input logic [NUM_STREAMS-1:0][1:0] fb_slot_hit_s3,
 
     // Stream state
     input logic        [NUM_STREAMS-1:0][  GEN_W-1:0]              regs_stream_gen,
@@ -239,14 +239,8 @@ module mrc_ledger_checker
     // cycle it reopens or after its timeout, drops allocation from the
     // balance. This needs a frame end closer than FB_TIMEOUT or a frame end
     // sent before its responses, which the interface rules out.
-    always_comb begin
-      closing_touched = stream_wb[stream] && served_wb_slot == closing;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (hit_s3[stream][port] && slot_s3[port] == closing) begin
-          closing_touched = 1'b1;
-        end
-      end
-    end
+    assign closing_touched = (stream_wb[stream] && served_wb_slot == closing) ||
+        fb_slot_hit_s3[stream][closing];
 
     assign closing_pending = slot_out_alloc[stream][closing] != '0 &&
         !slot_timed_out[stream][closing];
@@ -264,13 +258,19 @@ module mrc_ledger_checker
       end
     end
 
+    logic [NUM_PORTS-1:0] count_ports;
+
+    always_comb begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        count_ports[port] = count_s2[port] && match_fb_s2[port].stream == STREAM_W'(stream);
+      end
+    end
+
     a_one_port_per_stream :
-    assert property (@(posedge clk) disable iff (!armed_q) $onehot0(hit_s3[stream]))
+    assert property (@(posedge clk) disable iff (!armed_q) $onehot0(count_ports))
     else
       $error(
-          "mrc_ledger_checker: stream %0d counts feedback of ports %b together",
-          stream,
-          hit_s3[stream]
+          "mrc_ledger_checker: stream %0d counts feedback of ports %b together", stream, count_ports
       );
 
     a_inflight_balance :
@@ -315,8 +315,9 @@ module mrc_ledger_checker
   // REFERENCE ENTRIES
   // A second shadow that retires entries by its own match rule rather than
   // the pool's: a feedback retires an entry, two cycles after acceptance,
-  // when its tag names a live, written entry with the same reuse count and
-  // its stream, frame and block are the entry's.
+  // when its tag names a live entry written back before the acceptance
+  // cycle, with the same reuse count, and its stream, frame and block are the
+  // entry's.
   localparam int unsigned ENTRY_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned STREAM_INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
@@ -332,6 +333,9 @@ module mrc_ledger_checker
   logic [NUM_PORTS-1:0] fb_valid_q2;
   mrc_fb_t [NUM_PORTS-1:0] fb_q1;
   mrc_fb_t [NUM_PORTS-1:0] fb_q2;
+  logic [NUM_PORTS-1:0] fb_written;  // entry written back before the acceptance cycle
+  logic [NUM_PORTS-1:0] fb_written_q1;
+  logic [NUM_PORTS-1:0] fb_written_q2;
   logic [NUM_PORTS-1:0][DEPTH-1:0] reference_live_q;
   logic [NUM_PORTS-1:0][DEPTH-1:0] reference_filled_q;
   logic [NUM_PORTS-1:0][DEPTH-1:0][TAG_REUSE_W-1:0] reference_reuse_q;
@@ -350,8 +354,10 @@ module mrc_ledger_checker
   end
 
   always_ff @(posedge clk) begin
-    fb_q1 <= ec_mrc_fb;
-    fb_q2 <= fb_q1;
+    fb_q1         <= ec_mrc_fb;
+    fb_q2         <= fb_q1;
+    fb_written_q1 <= fb_written;
+    fb_written_q2 <= fb_written_q1;
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_reference
@@ -361,11 +367,13 @@ module mrc_ledger_checker
     logic [DEPTH-1:0] design_live;
     reference_t retire_fields;
 
+    assign fb_written[port] = 32'(ec_mrc_fb[port].tag.index) < DEPTH &&
+        reference_filled_q[port][ENTRY_W'(ec_mrc_fb[port].tag.index)];
     assign retire_in_range = 32'(fb_q2[port].tag.index) < DEPTH;
     assign retire_entry[port] = ENTRY_W'(fb_q2[port].tag.index);
     assign retire_fields = reference_q[port][retire_entry[port]];
     assign retire_expected[port] = fb_valid_q2[port] && retire_in_range &&
-        reference_live_q[port][retire_entry[port]] &&
+        reference_live_q[port][retire_entry[port]] && fb_written_q2[port] &&
         reference_filled_q[port][retire_entry[port]] &&
         reference_reuse_q[port][retire_entry[port]] == fb_q2[port].tag.reuse &&
         retire_fields.stream == fb_q2[port].stream && retire_fields.frame == fb_q2[port].frame &&
@@ -570,13 +578,13 @@ bind mrc_ledger mrc_ledger_checker #(
     .ledger_arb_free_tag  (ledger_arb_free_tag),
     .match_hit_s2         (match_hit_s2),
     .match_fb_s2          (match_fb_s2),
+    .count_s2             (count_s2),
     .blk_ledger_wb_valid  (blk_ledger_wb_valid),
     .blk_ledger_wb        (blk_ledger_wb),
     .arb_blk_issue_valid  (arb_blk_issue_valid),
     .arb_blk_issue        (arb_blk_issue),
     .served_wb_slot       (served_wb_q.slot),
-    .hit_s3               (hit_s3),
-    .slot_s3              (slot_s3),
+    .fb_slot_hit_s3       (fb_slot_hit_s3),
     .regs_stream_gen      (regs_stream_gen),
     .stream_setup         (stream_setup),
     .stream_wb            (stream_wb),
