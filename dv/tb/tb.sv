@@ -247,6 +247,8 @@ module tb;
       "commit_quiet": test_commit_quiet();
       "commit_load": test_commit_load();
       "accuracy": test_accuracy();
+      "timeout_edges": test_timeout_edges();
+      "debug_reads": test_debug_reads();
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end
