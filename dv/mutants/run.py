@@ -169,10 +169,15 @@ def execute(work, suite, test, seed, plusargs, suites, options, timeout):
     failure = judge(output, code)
     if failure is None:
         return "survived", "test passed", seconds
-    # Only the testbench's own verdict counts as a kill. A simulator that dies
-    # without one is reported, and the row has to be looked at.
+    # Only the testbench's verdict or its checkers' errors count as a kill. The
+    # simulator stops on its own at the error limit, so a plain exit after
+    # error lines is a kill too. A run ended by a signal, or a failing exit
+    # without any error line, is reported and the row has to be looked at.
     if "TEST FAILED" in output or failure.startswith("log:"):
         return "killed", failure, seconds
+    first_error = next((line for line in output.splitlines() if FAIL_PATTERN.search(line)), None)
+    if code > 0 and first_error is not None:
+        return "killed", f"{failure} after: {first_error.strip()[:100]}", seconds
     return "crashed", failure, seconds
 
 
