@@ -814,10 +814,13 @@ Preparing record r
    ``P = P - T``, ``Rem[l] = Rem[l] - T``, ``left[l] = max(left[l] - 1, 0)``
    and ``Tpend[r mod 2] = T``.
 8. Frame QP. With the per-block target ``TB = floor(16 * T / N)`` (s.4) and
-   the level's ``xi2``, ``log2_xi1`` and ``fits``:
+   the level's ``xi2``, ``log2_xi1`` and ``hist_count``:
 
    * if ``TB <= xi2``, ``frame_qp = qp_max``;
-   * else if ``fits = 0``, the initial-QP rule below;
+   * else if ``hist_count = 0``, the initial-QP rule below, so only a
+     record prepared before any frame of its level has completed takes it
+     (the paper's rule for the first frame of a level, widened by the
+     two-frame lead);
    * else if NP = 0, ``frame_qp = qp_min``;
    * else, with ``X = TB - xi2``,
      ``lq = LOG2(NP) - 6*4096 - 2 * (LOG2(X) - 4*4096 - log2_xi1)``,

@@ -402,7 +402,7 @@ module mrc_alloc_qp
     if (qp_state_q == QP_ROUND) begin
       if (below_xi2_q) begin
         frame_qp_q <= qp_max;
-      end else if (level_word.fits == '0) begin
+      end else if (level_word.hist_count == '0) begin
         frame_qp_q <= init_frame_qp;
       end else if (numerator_zero_q) begin
         frame_qp_q <= qp_min;

@@ -1329,7 +1329,7 @@ static uint32_t alloc_step8_frame_qp(const stream_state* s, const level_state* l
   const stream_config* cfg = &s->cfg;
   int64_t per_block = 16 * target / cfg->blocks;
   if (per_block <= lv->xi2) return cfg->qp_max;
-  if (lv->fits == 0) return initial_frame_qp(cfg, level);
+  if (lv->history_count == 0) return initial_frame_qp(cfg, level);
   if (numerator == 0) return cfg->qp_min;
   int64_t x = per_block - lv->xi2;
   int64_t lq = log2_fixed((uint64_t)numerator) - 6 * 4096 -
