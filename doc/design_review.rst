@@ -1,0 +1,151 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases was later worked through
+the plan and the specification. Each row is a case that broke the plan, the
+fix now in the specification, and the test or run that covers it. A test name
+is a ``make test`` case of ``dv/tests/list``. A test listed as a known issue
+is in ``dv/tests/known_issues`` with its reason, and the README's known-issues
+list carries it too.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - HGOP 16 with equal weights: level budgets computed from the bits spent
+       so far give the upper levels 27% too much
+     - high
+     - each lower level's whole budget is subtracted
+     - ``accuracy`` (closed loop at HGOP 4, 8 and 16, a known issue for its
+       error-ratio figure) and the model self-test's level budgets at HGOP 4,
+       8 and 16
+   * - two blocks of one stream 30 cycles apart saw different buffer
+       predictions depending on arbitration
+     - high
+     - fullness and fed-back allocations sampled at acceptance, allocations
+       read at issue under serialization
+     - ``buffer_clamp``
+   * - a commit written between frame end 30 and job 30 landed on frame 32
+       or 64 depending on load
+     - high
+     - the first frame end taken after the commit write carries it, and it
+       lands at the first boundary at or after f + 2
+     - ``commit_quiet``, ``commit_load`` (known issues until the commit
+       application is built)
+   * - G = 8: record of frame 4 prepared while level 3 had no data, from
+       stale RAM
+     - medium
+     - a record prepared before any frame of its level has completed uses the
+       initial-QP rule, and the stream start writes every level's state
+     - ``levels`` (from a random start state)
+   * - letterbox frame: 0/0 share and the first textured block taking the
+       whole frame
+     - medium
+     - zero divisor gives R/(N - v), B capped at k R/(N - v), zero numerator
+       gives the minimum QP
+     - ``letterbox``, ``fade_to_black``
+   * - fit and alloc read-modify-write one level word of one stream
+     - medium
+     - one writing unit per ctx word (fit writes level state, alloc writes
+       budgets in a bank of their own), and frame ends closer than
+       ``GUARD_CYCLES`` are ignored, so two jobs of one stream never overlap
+     - ``full_load``, ``refit_bound``, ``error_table`` (frame end too early),
+       and the writer assertions of the fit and alloc checkers
+   * - a lost feedback made every later feedback on its port unknown
+     - high
+     - feedback retires its own entry by tag and is checked against stream,
+       frame and block
+     - ``error_table``, ``errors_isolation``, ``timeout``
+   * - a bogus feedback moving another stream's feedback by a cycle changes
+       that stream's QPs
+     - high, partly accepted
+     - feedback and frame-end ports never stall, gated requests take the same
+       slots; a pipeline that delays one stream's feedback for another's
+       remains a known limitation
+     - ``isolation_collide`` (a known issue, the limitation)
+   * - entropy coder exactly 256 blocks behind: a 256-entry ring stalls the
+       port
+     - high
+     - 384 entries per port
+     - ``refit_bound`` (full load, 256 blocks of lag)
+   * - a commit applied by job timing, or a whole period late
+     - medium
+     - as the commit row above
+     - ``commit_quiet``, ``commit_load`` (known issues)
+   * - scene cut leaves T < 0, and a fit with identical Q gives xi1 < 0
+     - medium
+     - a target at or below xi2 forces the maximum QP, non-physical fits keep
+       the previous parameters
+     - non-physical fits: the fit unit testbench and the model self-test;
+       target at or below xi2: the block unit testbench and the model
+       self-test, no top-level test yet
+   * - a 24-bit quotient divider made the block path 26 stages
+     - high
+     - normalized 16-bit mantissas, 13-bit quotient, multiply by R
+     - latency on every response in ``full_load``, ``full_load_aligned`` and
+       ``refit_bound``, and ``make synth``
+   * - the frame record needed 341 bits in one word
+     - high
+     - frame parameter and frame sum banks read in the same phase
+     - ``full_load``, ``full_load_aligned``
+   * - two blocks of one stream 4 cycles apart miss 40 cycles
+     - medium
+     - 40 cycles promised at one request per 48 cycles per port, closer
+       requests served correctly
+     - ``burst_same_stream``
+   * - 138,240 blocks do not fit a 17-bit index
+     - medium
+     - 18-bit block index and N
+     - ``big_frame``
+   * - refit job budget of 192 cycles was 225 when done serially
+     - medium
+     - 200 cycles per job for fit and alloc each, with prefetch
+     - ``refit_bound``, and the alloc checker's job-time assertion
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - flushing a held stream deadlocks its port
+     - high
+     - requests are never held: frame ends closer than ``GUARD_CYCLES`` are
+       ignored, and a frame without a record gets a gated response
+     - ``gating``, ``meetings``
+   * - lost feedback leaks ledger entries until the port stops
+     - high
+     - not fixed yet, the reuse count is in the tag for the later aging of
+       entries
+     - still open, listed in README known issues
+   * - a held stream blocks its port and changes other streams' QPs
+     - high
+     - no head is ever blocked by a hold, as above
+     - ``errors_isolation``, ``isolation`` (a known issue for a timeout of
+       the flushed stream, every other stream matches)
+   * - a request issued after a flush took the new generation
+     - high
+     - the generation is captured at acceptance
+     - ``gating`` (old-generation feedback after a restart)
+   * - whether a frame times out depended on other streams' jobs
+     - medium
+     - the timeout runs in the ledger from the stream's own frame end
+     - ``timeout``, ``meetings``
+   * - consecutive jobs of one stream race between fit and alloc
+     - medium
+     - frame ends are at least ``GUARD_CYCLES`` apart and ignored while the
+       previous job is pending, and budgets have their own bank
+     - ``full_load``, ``refit_bound``, ``error_table``
