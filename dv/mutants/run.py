@@ -22,6 +22,10 @@ from run_tests import FAIL_PATTERN, judge, read_test_list  # noqa: E402
 # Unit testbenches a row may name as unit/NAME, each run with seed 1.
 UNIT_SEED = 1
 
+# Folders copied for every run. The model's register header check includes
+# the software header from sw/.
+SOURCE_FOLDERS = ("rtl", "dv", "sw")
+
 # Results that pass the run. A survivor passes only with a waiver or a proof
 # recorded in the result column of the table.
 ACCEPTED_SURVIVOR_NOTES = ("waived", "equivalent")
@@ -48,15 +52,21 @@ def locate(row):
     raise RowError(f"old text is on {len(matches)} lines of {row['file']}")
 
 
+def copy_sources(work):
+    """Copy what the testbenches compile: the RTL, dv/ and the software header."""
+    for folder in SOURCE_FOLDERS:
+        if (ROOT / folder).exists():
+            shutil.copytree(ROOT / folder, work / folder,
+                            ignore=shutil.ignore_patterns("__pycache__", ".poppy-*"))
+
+
 def prepare(row, work):
-    """Copy rtl/ and dv/ into the mutant's folder and patch the copy."""
+    """Copy the sources into the mutant's folder and patch the copy."""
     lines, index = locate(row)
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(ROOT / folder, work / folder,
-                        ignore=shutil.ignore_patterns("__pycache__", ".poppy-*"))
+    copy_sources(work)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     ending = "\n" if lines[index].endswith("\n") else ""
     lines[index] = indent + row["new"] + ending
@@ -221,9 +231,7 @@ def main():
     if baseline.exists():
         shutil.rmtree(baseline)
     baseline.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(ROOT / folder, baseline / folder,
-                        ignore=shutil.ignore_patterns("__pycache__", ".poppy-*"))
+    copy_sources(baseline)
 
     failed = 0
     needed = sorted(set(plans.values()), key=str)
