@@ -253,9 +253,9 @@ module mrc_alloc_qp
     endcase
   end
 
-  // The ring pointers and the average complexity are for the fit and the record.
+  // The fit count, ring pointer and average complexity are for the fit and the record.
   logic unused_level;
-  assign unused_level = ^{level_word.hist_count, level_word.hist_next, level_word.cavg_valid,
+  assign unused_level = ^{level_word.fits, level_word.hist_next, level_word.cavg_valid,
                           level_word.cavg};
 
   assign sens_valid = (sens_state_q == SENS_DONE);
