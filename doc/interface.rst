@@ -369,7 +369,9 @@ entries retire as stale when their feedback comes, their allocations leave the
 in-flight total, the frame's bits are taken as its committed bits plus the
 allocations of the blocks still outstanding, and the stream's ``FB_TIMEOUT``
 error bit is set. For what requests see (rule 2), the timeout acts like a
-feedback accepted in its cycle. ``FB_TIMEOUT`` must be below
+feedback accepted in its cycle. A flush ends the timers of the stream's
+frames, so a frame whose timeout cycle comes after the flush takes effect
+never times out and sets no error. ``FB_TIMEOUT`` must be below
 ``GUARD_CYCLES``.
 
 A feedback that never comes keeps its entry until reset. Each port has 384

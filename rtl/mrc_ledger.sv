@@ -314,6 +314,7 @@ module mrc_ledger
         .rst_n           (rst_n),
         .setup_valid     (stream_setup[stream]),
         .setup_cfg       (alloc_ledger_cfg),
+        .flush           (gen_q[stream] != regs_stream_gen[stream]),
         .fe_valid        (fe_apply[stream]),
         .fe_next_frame   (regs_stream_frame[stream]),
         .fe_deadline     (fe_deadline),

@@ -10,6 +10,7 @@ module mrc_ledger_stream
     // Stream setup
     input logic            setup_valid,
     input mrc_ledger_cfg_t setup_cfg,
+    input logic            flush,  // the stream's generation advances
 
     // Frame end
     input logic                fe_valid,
@@ -101,7 +102,7 @@ module mrc_ledger_stream
   // which lines both up with feedback accepted in the timeout cycle.
   assign closing_slot = !current_q;
   assign timer_hit = timer_armed_q && timestamp_low == deadline_q;
-  assign timeout_fire = timer_pending_q[1] && slot_q[closing_slot].outstanding != '0;
+  assign timeout_fire = timer_pending_q[1] && !flush && slot_q[closing_slot].outstanding != '0;
   assign timeout_alloc = timeout_fire ? slot_q[closing_slot].out_alloc : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,7 +110,7 @@ module mrc_ledger_stream
       deadline_q      <= '0;
       timer_armed_q   <= 1'b0;
       timer_pending_q <= '0;
-    end else if (setup_valid) begin
+    end else if (setup_valid || flush) begin
       timer_armed_q   <= 1'b0;
       timer_pending_q <= '0;
     end else if (fe_valid) begin
