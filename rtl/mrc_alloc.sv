@@ -27,14 +27,18 @@ module mrc_alloc
     output logic                    alloc_fit_job_done_valid,
     output logic     [STREAM_W-1:0] alloc_fit_job_done_stream,
 
-    // Ledger set-up and completion reports
-    output logic                           alloc_ledger_cfg_valid,
-    output mrc_ledger_cfg_t                alloc_ledger_cfg,
-    output logic                           alloc_regs_start_done_valid,
-    output logic            [STREAM_W-1:0] alloc_regs_start_done_stream,
-    output logic                           alloc_regs_job_done_valid,
-    output logic            [STREAM_W-1:0] alloc_regs_job_done_stream,
-    output logic            [ FRAME_W-1:0] alloc_regs_job_done_frame
+    // Ledger set-up, committed rate and completion reports
+    output logic                              alloc_ledger_cfg_valid,
+    output mrc_ledger_cfg_t                   alloc_ledger_cfg,
+    output logic                              alloc_ledger_update_valid,
+    output mrc_ledger_update_t                alloc_ledger_update,
+    output logic                              alloc_regs_start_done_valid,
+    output logic               [STREAM_W-1:0] alloc_regs_start_done_stream,
+    output logic                              alloc_regs_job_done_valid,
+    output logic               [STREAM_W-1:0] alloc_regs_job_done_stream,
+    output logic               [ FRAME_W-1:0] alloc_regs_job_done_frame,
+    output logic                              alloc_regs_commit_done_valid,
+    output logic               [STREAM_W-1:0] alloc_regs_commit_done_stream
 );
 
   localparam int unsigned THRESH_COUNT = 5;
@@ -44,20 +48,23 @@ module mrc_alloc
   localparam logic [1:0] LAST_CLASS = 2'd2;
   localparam logic [QP_W-1:0] QP_LIMIT = QP_W'(QP_MAX_LEGAL);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ALLOC_IDLE,
     ALLOC_SHADOW_REQ,
     ALLOC_SHADOW_WAIT,
     ALLOC_WRITE_STREAM,
+    ALLOC_READ_COMMIT,
     ALLOC_READ_STREAM,
     ALLOC_READ_LOW,
     ALLOC_READ_HIGH,
+    ALLOC_APPLY,
     ALLOC_READ_LEVEL,
     ALLOC_CLEAR_SUM,
     ALLOC_WAIT,
     ALLOC_WRITE_RECORD,
     ALLOC_WRITE_LOW,
     ALLOC_WRITE_HIGH,
+    ALLOC_WRITE_COMMIT,
     ALLOC_LEDGER,
     ALLOC_FINISH
   } alloc_state_e;
@@ -67,6 +74,7 @@ module mrc_alloc
     READ_STREAM,
     READ_LOW,
     READ_HIGH,
+    READ_COMMIT,
     READ_LEVEL
   } read_kind_e;
 
@@ -90,6 +98,18 @@ module mrc_alloc
   mrc_budget_hi_t budget_hi_q;
   mrc_budget_lo_t record_lo;
   mrc_budget_hi_t record_hi;
+  mrc_budget_commit_t commit_q;
+  mrc_budget_commit_t commit_read;
+  mrc_budget_commit_t commit_shadow;
+  mrc_scfg_t cfg_applied;
+  logic hgop_start;
+  logic period_start;
+  logic apply_limits;
+  logic apply_rate;
+  logic commit_arrival;
+  logic commit_write_q;  // word 2 changed in this job
+  logic commit_report_q;  // this job retires an applied commit
+  logic rate_applied_q;
   mrc_fparam_t record;
   mrc_fsum_t sum_clear;
 
@@ -120,6 +140,8 @@ module mrc_alloc
   mrc_ctx_req_t alloc_ctx_req_q;
   logic alloc_regs_shadow_valid_q;
   logic alloc_ledger_cfg_valid_q;
+  logic alloc_ledger_update_valid_q;
+  logic alloc_regs_commit_done_valid_q;
   logic alloc_regs_start_done_valid_q;
   logic alloc_regs_job_done_valid_q;
   logic alloc_fit_job_done_valid_q;
@@ -170,19 +192,24 @@ module mrc_alloc
       case (state_q)
         ALLOC_IDLE: begin
           if (fit_alloc_job_valid) begin
-            state_q <= (fit_alloc_job.kind == JOB_START) ? ALLOC_SHADOW_REQ : ALLOC_READ_STREAM;
+            state_q <= (fit_alloc_job.kind == JOB_START) ? ALLOC_SHADOW_REQ : ALLOC_READ_COMMIT;
           end
         end
         ALLOC_SHADOW_REQ: begin
           if (shadow_arrival) begin
-            state_q <= ALLOC_WRITE_STREAM;
+            state_q <= is_start ? ALLOC_WRITE_STREAM : ALLOC_APPLY;
           end else if (regs_alloc_shadow_ready) begin
             state_q <= ALLOC_SHADOW_WAIT;
           end
         end
         ALLOC_SHADOW_WAIT: begin
           if (shadow_arrival) begin
-            state_q <= ALLOC_WRITE_STREAM;
+            state_q <= is_start ? ALLOC_WRITE_STREAM : ALLOC_APPLY;
+          end
+        end
+        ALLOC_READ_COMMIT: begin
+          if (slot_next) begin
+            state_q <= ALLOC_READ_STREAM;
           end
         end
         ALLOC_WRITE_STREAM: begin
@@ -202,8 +229,11 @@ module mrc_alloc
         end
         ALLOC_READ_HIGH: begin
           if (slot_next) begin
-            state_q <= ALLOC_READ_LEVEL;
+            state_q <= job_q.commit ? ALLOC_SHADOW_REQ : ALLOC_APPLY;
           end
+        end
+        ALLOC_APPLY: begin
+          state_q <= (apply_limits || apply_rate) ? ALLOC_WRITE_STREAM : ALLOC_READ_LEVEL;
         end
         ALLOC_READ_LEVEL: begin
           if (slot_next) begin
@@ -232,7 +262,16 @@ module mrc_alloc
         end
         ALLOC_WRITE_HIGH: begin
           if (slot_next) begin
-            state_q <= is_start ? ALLOC_LEDGER : ALLOC_FINISH;
+            if (commit_write_q) begin
+              state_q <= ALLOC_WRITE_COMMIT;
+            end else begin
+              state_q <= (is_start || rate_applied_q) ? ALLOC_LEDGER : ALLOC_FINISH;
+            end
+          end
+        end
+        ALLOC_WRITE_COMMIT: begin
+          if (slot_next) begin
+            state_q <= (is_start || rate_applied_q) ? ALLOC_LEDGER : ALLOC_FINISH;
           end
         end
         ALLOC_LEDGER: begin
@@ -270,23 +309,109 @@ module mrc_alloc
   // A read goes out in the alloc phase and its data is taken two cycles later,
   // in the block read phase.
   always_ff @(posedge clk) begin
-    if (shadow_arrival) begin
+    if (shadow_arrival && is_start) begin
       cfg_q <= shadow_clean;
     end else if (data_arrival && read_kind_q == READ_STREAM) begin
       cfg_q <= stream_word.cfg;
+    end else if (state_q == ALLOC_APPLY) begin
+      cfg_q <= cfg_applied;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (shadow_arrival) begin
+    if (shadow_arrival && is_start) begin
       budget_lo_q <= '0;
       budget_hi_q <= '0;
     end else begin
       if (data_arrival && read_kind_q == READ_LOW) begin
         budget_lo_q <= mrc_budget_lo_t'(ctx_alloc_rdata[$bits(mrc_budget_lo_t)-1:0]);
+      end else if (state_q == ALLOC_APPLY && apply_rate) begin
+        budget_lo_q.hgops_begun <= '0;
+        budget_lo_q.seeded      <= '0;
+        budget_lo_q.position    <= '0;
+        budget_lo_q.hgop        <= '0;
       end
       if (data_arrival && read_kind_q == READ_HIGH) begin
         budget_hi_q <= mrc_budget_hi_t'(ctx_alloc_rdata[$bits(mrc_budget_hi_t)-1:0]);
+      end
+    end
+  end
+
+  // COMMIT
+  // A job whose frame end carried the commit stores the shadow in word 2. The
+  // groups are applied at step 1 of this and later records, each at the first
+  // record that begins an HGOP or an intra period under the structure they
+  // replace, so both tests use the position counters as read. The job after
+  // the one that applied the last group reports the commit done.
+  always_comb begin
+    commit_shadow                = '0;
+    commit_shadow.valid          = 1'b1;
+    commit_shadow.weight         = shadow_clean.weight;
+    commit_shadow.qp_min         = shadow_clean.qp_min;
+    commit_shadow.qp_max         = shadow_clean.qp_max;
+    commit_shadow.buf_high       = shadow_clean.buf_high;
+    commit_shadow.buf_low        = shadow_clean.buf_low;
+    commit_shadow.buf_step       = shadow_clean.buf_step;
+    commit_shadow.bits_per_frame = shadow_clean.bits_per_frame;
+    commit_shadow.gop_log2       = shadow_clean.gop_log2;
+    commit_shadow.hgops          = shadow_clean.hgops;
+    commit_shadow.blocks         = shadow_clean.blocks;
+    commit_shadow.res_class      = shadow_clean.res_class;
+    commit_shadow.buf_size       = shadow_clean.buf_size;
+  end
+
+  assign commit_arrival = data_arrival && (read_kind_q == READ_COMMIT);
+  assign commit_read = mrc_budget_commit_t'(ctx_alloc_rdata[$bits(mrc_budget_commit_t)-1:0]);
+  assign hgop_start = (budget_lo_q.position == '0);
+  assign period_start = hgop_start && (budget_lo_q.hgop == '0);
+  assign apply_limits = commit_q.valid && !commit_q.limits_done && hgop_start;
+  assign apply_rate = commit_q.valid && !commit_q.rate_done && period_start;
+
+  always_comb begin
+    cfg_applied = cfg_q;
+    if (apply_limits) begin
+      cfg_applied.weight   = commit_q.weight;
+      cfg_applied.qp_min   = commit_q.qp_min;
+      cfg_applied.qp_max   = commit_q.qp_max;
+      cfg_applied.buf_high = commit_q.buf_high;
+      cfg_applied.buf_low  = commit_q.buf_low;
+      cfg_applied.buf_step = commit_q.buf_step;
+    end
+    if (apply_rate) begin
+      cfg_applied.bits_per_frame = commit_q.bits_per_frame;
+      cfg_applied.gop_log2       = commit_q.gop_log2;
+      cfg_applied.hgops          = commit_q.hgops;
+      cfg_applied.blocks         = commit_q.blocks;
+      cfg_applied.res_class      = commit_q.res_class;
+      cfg_applied.buf_size       = commit_q.buf_size;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ALLOC_IDLE && fit_alloc_job_valid) begin
+      commit_write_q  <= (fit_alloc_job.kind == JOB_START);
+      commit_report_q <= 1'b0;
+      rate_applied_q  <= 1'b0;
+      commit_q        <= '0;
+    end else if (commit_arrival) begin
+      commit_q <= commit_read;
+      if (commit_read.valid && commit_read.limits_done && commit_read.rate_done) begin
+        commit_q.valid  <= 1'b0;
+        commit_write_q  <= 1'b1;
+        commit_report_q <= 1'b1;
+      end
+    end else if (shadow_arrival && !is_start) begin
+      commit_q       <= commit_shadow;
+      commit_write_q <= 1'b1;
+    end else if (state_q == ALLOC_APPLY) begin
+      if (apply_limits) begin
+        commit_q.limits_done <= 1'b1;
+        commit_write_q       <= 1'b1;
+      end
+      if (apply_rate) begin
+        commit_q.rate_done <= 1'b1;
+        commit_write_q     <= 1'b1;
+        rate_applied_q     <= 1'b1;
       end
     end
   end
@@ -313,7 +438,7 @@ module mrc_alloc
   // INITIAL QP THRESHOLDS
   // One multiplier walks the five thresholds of the stream's class, and the
   // compare runs a cycle behind it.
-  assign count_start  = shadow_arrival || (data_arrival && read_kind_q == READ_STREAM);
+  assign count_start  = (shadow_arrival && is_start) || (state_q == ALLOC_APPLY);
   assign thresh_class = (cfg_q.res_class > LAST_CLASS) ? LAST_CLASS : cfg_q.res_class;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,12 +572,14 @@ module mrc_alloc
       alloc_ctx_req_valid_q <= 1'b0;
       read_kind_q           <= READ_NONE;
     end else if (slot_next) begin
-      alloc_ctx_req_valid_q <= (state_q == ALLOC_WRITE_STREAM || state_q == ALLOC_READ_STREAM ||
-                                state_q == ALLOC_READ_LOW || state_q == ALLOC_READ_HIGH ||
-                                state_q == ALLOC_READ_LEVEL || state_q == ALLOC_CLEAR_SUM ||
-                                state_q == ALLOC_WRITE_RECORD || state_q == ALLOC_WRITE_LOW ||
-                                state_q == ALLOC_WRITE_HIGH);
+      alloc_ctx_req_valid_q <= (state_q == ALLOC_WRITE_STREAM || state_q == ALLOC_READ_COMMIT ||
+                                state_q == ALLOC_READ_STREAM || state_q == ALLOC_READ_LOW ||
+                                state_q == ALLOC_READ_HIGH || state_q == ALLOC_READ_LEVEL ||
+                                state_q == ALLOC_CLEAR_SUM || state_q == ALLOC_WRITE_RECORD ||
+                                state_q == ALLOC_WRITE_LOW || state_q == ALLOC_WRITE_HIGH ||
+                                state_q == ALLOC_WRITE_COMMIT);
       case (state_q)
+        ALLOC_READ_COMMIT: read_kind_q <= READ_COMMIT;
         ALLOC_READ_STREAM: read_kind_q <= READ_STREAM;
         ALLOC_READ_LOW:    read_kind_q <= READ_LOW;
         ALLOC_READ_HIGH:   read_kind_q <= READ_HIGH;
@@ -479,13 +606,17 @@ module mrc_alloc
           alloc_ctx_req_q.bank <= BANK_STREAM;
           alloc_ctx_req_q.addr <= CTX_ADDR_W'(job_q.stream);
         end
+        ALLOC_READ_COMMIT: begin
+          alloc_ctx_req_q.bank <= BANK_BUDGET;
+          alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, WORD_COMMIT});
+        end
         ALLOC_READ_LOW: begin
           alloc_ctx_req_q.bank <= BANK_BUDGET;
-          alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, 1'b0});
+          alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, WORD_LOW});
         end
         ALLOC_READ_HIGH: begin
           alloc_ctx_req_q.bank <= BANK_BUDGET;
-          alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, 1'b1});
+          alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, WORD_HIGH});
         end
         ALLOC_READ_LEVEL: begin
           alloc_ctx_req_q.bank <= BANK_LEVEL;
@@ -506,14 +637,20 @@ module mrc_alloc
         ALLOC_WRITE_LOW: begin
           alloc_ctx_req_q.write <= 1'b1;
           alloc_ctx_req_q.bank  <= BANK_BUDGET;
-          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, 1'b0});
+          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, WORD_LOW});
           alloc_ctx_req_q.wdata <= WORD_W'(budget_done_lo);
         end
         ALLOC_WRITE_HIGH: begin
           alloc_ctx_req_q.write <= 1'b1;
           alloc_ctx_req_q.bank  <= BANK_BUDGET;
-          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, 1'b1});
+          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, WORD_HIGH});
           alloc_ctx_req_q.wdata <= WORD_W'(budget_done_hi);
+        end
+        ALLOC_WRITE_COMMIT: begin
+          alloc_ctx_req_q.write <= 1'b1;
+          alloc_ctx_req_q.bank  <= BANK_BUDGET;
+          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, WORD_COMMIT});
+          alloc_ctx_req_q.wdata <= WORD_W'(commit_q);
         end
         default: begin
           alloc_ctx_req_q.bank <= BANK_STREAM;
@@ -532,6 +669,8 @@ module mrc_alloc
       alloc_regs_shadow_valid_q <= 1'b0;
     end else if (state_q == ALLOC_IDLE && fit_alloc_job_valid && fit_alloc_job.kind == JOB_START) begin
       alloc_regs_shadow_valid_q <= 1'b1;
+    end else if (state_q == ALLOC_READ_HIGH && slot_next && job_q.commit) begin
+      alloc_regs_shadow_valid_q <= 1'b1;
     end else if (regs_alloc_shadow_ready) begin
       alloc_regs_shadow_valid_q <= 1'b0;
     end
@@ -541,33 +680,46 @@ module mrc_alloc
   assign alloc_regs_shadow_stream = job_q.stream;
 
   // COMPLETION
-  // The ledger is set up one cycle before the start is reported done.
+  // The ledger is set up or updated one cycle before the job is reported
+  // done. A commit is reported done with the job, so CTRL.commit clears in
+  // the cycle JOB_FRAME moves to that job.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ledger_cfg_valid_q      <= 1'b0;
-      alloc_regs_start_done_valid_q <= 1'b0;
-      alloc_regs_job_done_valid_q   <= 1'b0;
-      alloc_fit_job_done_valid_q    <= 1'b0;
+      alloc_ledger_cfg_valid_q       <= 1'b0;
+      alloc_ledger_update_valid_q    <= 1'b0;
+      alloc_regs_start_done_valid_q  <= 1'b0;
+      alloc_regs_job_done_valid_q    <= 1'b0;
+      alloc_regs_commit_done_valid_q <= 1'b0;
+      alloc_fit_job_done_valid_q     <= 1'b0;
     end else begin
-      alloc_ledger_cfg_valid_q      <= (state_q == ALLOC_LEDGER);
-      alloc_regs_start_done_valid_q <= (state_q == ALLOC_FINISH) && (job_q.kind == JOB_START);
-      alloc_regs_job_done_valid_q   <= (state_q == ALLOC_FINISH) && (job_q.kind == JOB_FRAME);
-      alloc_fit_job_done_valid_q    <= (state_q == ALLOC_FINISH);
+      alloc_ledger_cfg_valid_q       <= (state_q == ALLOC_LEDGER) && is_start;
+      alloc_ledger_update_valid_q    <= (state_q == ALLOC_LEDGER) && !is_start;
+      alloc_regs_start_done_valid_q  <= (state_q == ALLOC_FINISH) && (job_q.kind == JOB_START);
+      alloc_regs_job_done_valid_q    <= (state_q == ALLOC_FINISH) && (job_q.kind == JOB_FRAME);
+      alloc_regs_commit_done_valid_q <= (state_q == ALLOC_FINISH) && commit_report_q;
+      alloc_fit_job_done_valid_q     <= (state_q == ALLOC_FINISH);
     end
   end
 
-  assign alloc_ledger_cfg_valid          = alloc_ledger_cfg_valid_q;
-  assign alloc_ledger_cfg.stream         = job_q.stream;
-  assign alloc_ledger_cfg.bits_per_frame = cfg_q.bits_per_frame;
-  assign alloc_ledger_cfg.buf_size       = cfg_q.buf_size;
-  assign alloc_ledger_cfg.buf_init       = cfg_q.buf_init;
+  assign alloc_ledger_cfg_valid             = alloc_ledger_cfg_valid_q;
+  assign alloc_ledger_cfg.stream            = job_q.stream;
+  assign alloc_ledger_cfg.bits_per_frame    = cfg_q.bits_per_frame;
+  assign alloc_ledger_cfg.buf_size          = cfg_q.buf_size;
+  assign alloc_ledger_cfg.buf_init          = cfg_q.buf_init;
 
-  assign alloc_regs_start_done_valid     = alloc_regs_start_done_valid_q;
-  assign alloc_regs_start_done_stream    = job_q.stream;
-  assign alloc_regs_job_done_valid       = alloc_regs_job_done_valid_q;
-  assign alloc_regs_job_done_stream      = job_q.stream;
-  assign alloc_regs_job_done_frame       = job_q.frame;
-  assign alloc_fit_job_done_valid        = alloc_fit_job_done_valid_q;
-  assign alloc_fit_job_done_stream       = job_q.stream;
+  assign alloc_ledger_update_valid          = alloc_ledger_update_valid_q;
+  assign alloc_ledger_update.stream         = job_q.stream;
+  assign alloc_ledger_update.bits_per_frame = cfg_q.bits_per_frame;
+  assign alloc_ledger_update.buf_size       = cfg_q.buf_size;
+
+  assign alloc_regs_start_done_valid        = alloc_regs_start_done_valid_q;
+  assign alloc_regs_start_done_stream       = job_q.stream;
+  assign alloc_regs_job_done_valid          = alloc_regs_job_done_valid_q;
+  assign alloc_regs_job_done_stream         = job_q.stream;
+  assign alloc_regs_job_done_frame          = job_q.frame;
+  assign alloc_regs_commit_done_valid       = alloc_regs_commit_done_valid_q;
+  assign alloc_regs_commit_done_stream      = job_q.stream;
+  assign alloc_fit_job_done_valid           = alloc_fit_job_done_valid_q;
+  assign alloc_fit_job_done_stream          = job_q.stream;
 
 endmodule

@@ -1,4 +1,4 @@
-// Budget state of a stream, kept as two words of the budgets bank.
+// Budget state of a stream, kept as three words of the budgets bank.
 package mrc_alloc_pkg;
   import mrc_pkg::*;
 
@@ -9,7 +9,7 @@ package mrc_alloc_pkg;
   localparam int unsigned POSITION_W = 4;
   localparam int unsigned BEGUN_W = 2;
 
-  // Half 0, word {stream, 0}
+  // Word {stream, 0}
   typedef struct packed {
     logic signed [BUDGET_W-1:0] period;  // P
     logic [1:0][TARGET_W-1:0] pending;  // Tpend by frame bit 0
@@ -21,7 +21,32 @@ package mrc_alloc_pkg;
     logic [HGOPS_W-1:0] hgop;  // HGOP index of the next record
   } mrc_budget_lo_t;
 
-  // Half 1, word {stream, 1}
+  // Word {stream, 1}
   typedef struct packed {logic [NUM_LEVELS-1:0][BUDGET_W-1:0] remaining;} mrc_budget_hi_t;
+
+  // Word {stream, 2}: a carried commit and the groups already applied
+  typedef struct packed {
+    logic valid;
+    logic limits_done;
+    logic rate_done;
+    // weights and limits
+    logic [5:0][WEIGHT_W-1:0] weight;
+    logic [QP_W-1:0] qp_min;
+    logic [QP_W-1:0] qp_max;
+    logic [FBITS_W-1:0] buf_high;
+    logic [FBITS_W-1:0] buf_low;
+    logic [STEP_W-1:0] buf_step;
+    // rate and structure
+    logic [FBITS_W-1:0] bits_per_frame;
+    logic [GOP_LOG2_W-1:0] gop_log2;
+    logic [HGOPS_W-1:0] hgops;
+    logic [BLOCK_W-1:0] blocks;
+    logic [1:0] res_class;
+    logic [FBITS_W-1:0] buf_size;
+  } mrc_budget_commit_t;
+
+  localparam logic [1:0] WORD_LOW = 2'd0;
+  localparam logic [1:0] WORD_HIGH = 2'd1;
+  localparam logic [1:0] WORD_COMMIT = 2'd2;
 
 endpackage

@@ -42,7 +42,7 @@ module mrc_ctx
   localparam int unsigned LEVEL_DEPTH = MAX_STREAMS * LEVEL_SLOTS;
   localparam int unsigned HIST_DEPTH = MAX_STREAMS * NUM_LEVELS * HISTORY_DEPTH;
   localparam int unsigned STREAM_DEPTH = MAX_STREAMS;
-  localparam int unsigned BUDGET_DEPTH = 2 * MAX_STREAMS;
+  localparam int unsigned BUDGET_DEPTH = 4 * MAX_STREAMS;
   localparam int unsigned LEVEL_ADDR_W = $clog2(LEVEL_DEPTH);
   localparam int unsigned HIST_ADDR_W = $clog2(HIST_DEPTH);
   localparam int unsigned STREAM_ADDR_W = $clog2(STREAM_DEPTH);
@@ -251,7 +251,7 @@ module mrc_ctx
   mrc_ram_sp #(
       .DEPTH(BUDGET_DEPTH),
       .WIDTH(WORD_W),
-      .MACRO("fakeram7_64x256")
+      .MACRO("fakeram7_256x256")
   ) u_budget_ram (
       .clk  (clk),
       .ce   (budget_ce),

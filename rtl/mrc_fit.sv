@@ -20,6 +20,7 @@ module mrc_fit
     input  logic      [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     input  logic                                     regs_fe_valid,
     input  logic      [NUM_STREAMS-1:0]              regs_fe_mask,
+    input  logic      [NUM_STREAMS-1:0]              regs_fe_commit_mask,
     input  logic                                     regs_fit_start_valid,
     input  logic      [   STREAM_W-1:0]              regs_fit_start_stream,
     output logic      [NUM_STREAMS-1:0]              fit_regs_job_busy,
@@ -55,7 +56,7 @@ module mrc_fit
     FIT_IDLE,
     FIT_CHECK,
     FIT_POLL,
-    FIT_READ_STREAM,
+    FIT_READ_RECORD,
     FIT_READ_SUM,
     FIT_READ_LEVEL,
     FIT_WAIT_LEVEL,
@@ -74,7 +75,7 @@ module mrc_fit
   } back_state_e;
 
   typedef enum logic [1:0] {
-    READ_STREAM,
+    READ_RECORD,
     READ_SUM,
     READ_LEVEL,
     READ_HIST
@@ -85,7 +86,10 @@ module mrc_fit
   assign unused_inputs = ^{regs_timestamp, regs_gcfg.min_frame_cycles, regs_gcfg.fb_timeout,
                            regs_gcfg.mad_max, regs_gcfg.vod_max, regs_gcfg.p0_max,
                            regs_gcfg.block_cap, regs_gcfg.fallback_qp, regs_gcfg.initqp_thresh,
-                           regs_gcfg.initqp_qp, ledger_fit_slot.timed_out, ledger_fit_slot.frame};
+                           regs_gcfg.initqp_qp, ledger_fit_slot.timed_out, ledger_fit_slot.frame,
+                           ctx_fit_rdata[WORD_W-1:$bits(
+      mrc_fparam_t
+  )]};
 
   logic [NUM_STREAMS-1:0] push_mask;
   logic pick_valid;
@@ -126,7 +130,7 @@ module mrc_fit
 
   // verilator lint_off UNUSEDSIGNAL
   // Each context word is read for a few of its fields only.
-  mrc_sstate_t stream_word;
+  mrc_fparam_t record_word;
   mrc_fsum_t sum_word;
   // verilator lint_on UNUSEDSIGNAL
   mrc_level_t level_read;
@@ -188,6 +192,7 @@ module mrc_fit
       .regs_stream_frame    (regs_stream_frame),
       .regs_fe_valid        (regs_fe_valid),
       .regs_fe_mask         (regs_fe_mask),
+      .regs_fe_commit_mask  (regs_fe_commit_mask),
       .regs_fit_start_valid (regs_fit_start_valid),
       .regs_fit_start_stream(regs_fit_start_stream),
       .push_mask            (push_mask),
@@ -208,7 +213,7 @@ module mrc_fit
   assign job_stale = (job_q.gen != regs_stream_gen[PICK_W'(job_q.stream)]);
   assign job_drop = (state_q == FIT_CHECK || state_q == FIT_POLL) && job_stale;
 
-  assign stream_word = mrc_sstate_t'(ctx_fit_rdata[$bits(mrc_sstate_t)-1:0]);
+  assign record_word = mrc_fparam_t'(ctx_fit_rdata[$bits(mrc_fparam_t)-1:0]);
   assign sum_word = mrc_fsum_t'(ctx_fit_rdata[$bits(mrc_fsum_t)-1:0]);
   assign hist_read_entry = mrc_hist_t'(ctx_fit_rdata[$bits(mrc_hist_t)-1:0]);
   assign level_read = mrc_level_t'(ctx_fit_rdata[$bits(mrc_level_t)-1:0]);
@@ -241,10 +246,10 @@ module mrc_fit
           if (job_stale) begin
             state_q <= FIT_IDLE;
           end else if (query_sent_q && ledger_fit_slot.closed) begin
-            state_q <= FIT_READ_STREAM;
+            state_q <= FIT_READ_RECORD;
           end
         end
-        FIT_READ_STREAM: begin
+        FIT_READ_RECORD: begin
           if (front_slot) begin
             state_q <= FIT_READ_SUM;
           end
@@ -340,9 +345,11 @@ module mrc_fit
 
   assign read_arrival = read_valid_q[1];
 
+  // The level is the one the frame's record was prepared for. Positions count
+  // from the last structure change, so the frame index alone does not give it.
   always_ff @(posedge clk) begin
-    if (read_arrival && read_kind_q[1] == READ_STREAM) begin
-      level_q <= level_of_position(stream_word.cfg.gop_log2, job_q.frame[3:0]);
+    if (read_arrival && read_kind_q[1] == READ_RECORD) begin
+      level_q <= record_word.level;
     end
   end
 
@@ -556,7 +563,7 @@ module mrc_fit
   // Requests are loaded in the alloc phase and go out in the fit phase.
   always_comb begin
     case (state_q)
-      FIT_READ_STREAM, FIT_READ_SUM, FIT_READ_LEVEL, FIT_INIT_LEVELS: front_request = 1'b1;
+      FIT_READ_RECORD, FIT_READ_SUM, FIT_READ_LEVEL, FIT_INIT_LEVELS: front_request = 1'b1;
       FIT_READ_HIST: front_request = !hist_reads_done;
       FIT_WRITE_HIST: front_request = !average_busy;
       default: front_request = 1'b0;
@@ -575,7 +582,7 @@ module mrc_fit
     if (slot_next) begin
       fit_ctx_req_q.write <= 1'b0;
       fit_ctx_req_q.wdata <= '0;
-      request_kind_q      <= READ_STREAM;
+      request_kind_q      <= READ_RECORD;
       request_entry_q     <= hist_index_q;
       if (back_write) begin
         fit_ctx_req_q.write <= 1'b1;
@@ -584,9 +591,9 @@ module mrc_fit
         fit_ctx_req_q.wdata <= WORD_W'(back_word_q);
       end else begin
         case (state_q)
-          FIT_READ_STREAM: begin
-            fit_ctx_req_q.bank <= BANK_STREAM;
-            fit_ctx_req_q.addr <= CTX_ADDR_W'(job_q.stream);
+          FIT_READ_RECORD: begin
+            fit_ctx_req_q.bank <= BANK_FPARAM;
+            fit_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, job_q.frame[0]});
           end
           FIT_READ_SUM: begin
             request_kind_q     <= READ_SUM;

@@ -11,6 +11,7 @@ module mrc_fit_queue
     input  logic     [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     input  logic                                    regs_fe_valid,
     input  logic     [NUM_STREAMS-1:0]              regs_fe_mask,
+    input  logic     [NUM_STREAMS-1:0]              regs_fe_commit_mask,
     input  logic                                    regs_fit_start_valid,
     input  logic     [   STREAM_W-1:0]              regs_fit_start_stream,
     output logic     [NUM_STREAMS-1:0]              push_mask,
@@ -34,6 +35,7 @@ module mrc_fit_queue
   mrc_job_kind_e job_kind_q[NUM_STREAMS];
   logic [FRAME_W-1:0] job_frame_q[NUM_STREAMS];
   logic [GEN_W-1:0] job_gen_q[NUM_STREAMS];
+  logic job_commit_q[NUM_STREAMS];
 
   logic [QUEUE_PTR_W-1:0] queue_write_ptr_q;
   logic [QUEUE_PTR_W-1:0] queue_read_ptr_q;
@@ -67,9 +69,10 @@ module mrc_fit_queue
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_job
     always_ff @(posedge clk) begin
       if (push_mask[s]) begin
-        job_kind_q[s]  <= start_onehot[s] ? JOB_START : JOB_FRAME;
+        job_kind_q[s] <= start_onehot[s] ? JOB_START : JOB_FRAME;
         job_frame_q[s] <= start_onehot[s] ? '0 : regs_stream_frame[s];
-        job_gen_q[s]   <= regs_stream_gen[s];
+        job_gen_q[s] <= regs_stream_gen[s];
+        job_commit_q[s] <= !start_onehot[s] && regs_fe_commit_mask[s];
       end
     end
   end
@@ -173,6 +176,7 @@ module mrc_fit_queue
     pick_job.stream = STREAM_W'(pick_stream_q);
     pick_job.frame  = job_frame_q[pick_stream_q];
     pick_job.gen    = job_gen_q[pick_stream_q];
+    pick_job.commit = job_commit_q[pick_stream_q];
   end
 
 endmodule

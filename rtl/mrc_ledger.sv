@@ -45,8 +45,10 @@ module mrc_ledger
     input  mrc_wb_t                  blk_ledger_wb,
 
     // Stream setup
-    input logic            alloc_ledger_cfg_valid,
-    input mrc_ledger_cfg_t alloc_ledger_cfg,
+    input logic               alloc_ledger_cfg_valid,
+    input mrc_ledger_cfg_t    alloc_ledger_cfg,
+    input logic               alloc_ledger_update_valid,
+    input mrc_ledger_update_t alloc_ledger_update,
 
     // Frame status for the fit
     input  logic                            fit_ledger_query_valid,
@@ -110,6 +112,7 @@ module mrc_ledger
 
   // PER-STREAM STATE
   logic [NUM_STREAMS-1:0] stream_setup;
+  logic [NUM_STREAMS-1:0] stream_update;
   logic [NUM_STREAMS-1:0] stream_wb;
   mrc_sample_t [NUM_STREAMS-1:0] stream_sample;
   logic [NUM_STREAMS-1:0][FBITS_W-1:0] stream_alloc_total;
@@ -305,6 +308,8 @@ module mrc_ledger
   // STREAMS
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
 
+    assign stream_update[stream] = alloc_ledger_update_valid &&
+        alloc_ledger_update.stream == STREAM_W'(stream);
     assign stream_setup[stream] = alloc_ledger_cfg_valid &&
         alloc_ledger_cfg.stream == STREAM_W'(stream);
     assign stream_wb[stream] = served_wb_valid_q && served_wb_q.stream == STREAM_W'(stream);
@@ -314,6 +319,8 @@ module mrc_ledger
         .rst_n           (rst_n),
         .setup_valid     (stream_setup[stream]),
         .setup_cfg       (alloc_ledger_cfg),
+        .update_valid    (stream_update[stream]),
+        .update_cfg      (alloc_ledger_update),
         .flush           (gen_q[stream] != regs_stream_gen[stream]),
         .fe_valid        (fe_apply[stream]),
         .fe_next_frame   (regs_stream_frame[stream]),

@@ -10,7 +10,11 @@ module mrc_ledger_stream
     // Stream setup
     input logic            setup_valid,
     input mrc_ledger_cfg_t setup_cfg,
-    input logic            flush,  // the stream's generation advances
+    input logic            flush,        // the stream's generation advances
+
+    // Committed rate and buffer size
+    input logic               update_valid,
+    input mrc_ledger_update_t update_cfg,
 
     // Frame end
     input logic                fe_valid,
@@ -78,6 +82,9 @@ module mrc_ledger_stream
   logic [FBITS_W-1:0] released_q;
   logic [FBITS_W-1:0] bits_per_frame_q;
   logic [FBITS_W-1:0] buf_size_q;
+  logic update_pending_q;
+  logic [FBITS_W-1:0] update_bits_per_frame_q;
+  logic [FBITS_W-1:0] update_buf_size_q;
   logic current_q;
   logic [PORT_W-1:0] owner_q;
   logic [CYCLES_W-1:0] deadline_q;
@@ -223,6 +230,30 @@ module mrc_ledger_stream
     end
   end
 
+  // COMMITTED RATE
+  // An update comes from the job that prepares the first record r of a new
+  // structure, which runs between the frame ends of frames r - 2 and r - 1,
+  // so it is taken over at the stream's next frame end. That frame end still
+  // drains the old rate, and feedback landing with it was accepted before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_pending_q <= 1'b0;
+    end else if (setup_valid) begin
+      update_pending_q <= 1'b0;
+    end else if (update_valid) begin
+      update_pending_q <= 1'b1;
+    end else if (fe_valid) begin
+      update_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid) begin
+      update_bits_per_frame_q <= update_cfg.bits_per_frame;
+      update_buf_size_q       <= update_cfg.buf_size;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bits_per_frame_q <= '0;
@@ -230,6 +261,9 @@ module mrc_ledger_stream
     end else if (setup_valid) begin
       bits_per_frame_q <= setup_cfg.bits_per_frame;
       buf_size_q       <= setup_cfg.buf_size;
+    end else if (fe_valid && update_pending_q) begin
+      bits_per_frame_q <= update_bits_per_frame_q;
+      buf_size_q       <= update_buf_size_q;
     end
   end
 
@@ -259,7 +293,7 @@ module mrc_ledger_stream
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^setup_cfg.stream;
+  assign unused_inputs = ^{setup_cfg.stream, update_cfg.stream};
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot_out

@@ -74,7 +74,7 @@ package mrc_pkg;
     BANK_LEVEL  = 3'd2,  // 512 x 256, word {stream, level}
     BANK_HIST   = 3'd3,  // 5120 x 78, word stream*80 + level*16 + entry
     BANK_STREAM = 3'd4,  // 64 x 256, word stream
-    BANK_BUDGET = 3'd5   // 128 x 256, word {stream, half}
+    BANK_BUDGET = 3'd5   // 256 x 256, word {stream, word[1:0]}
   } mrc_bank_e;
 
   localparam int unsigned CTX_ADDR_W = 13;
@@ -310,6 +310,7 @@ package mrc_pkg;
     logic [STREAM_W-1:0] stream;
     logic [FRAME_W-1:0] frame;  // frame that ended
     logic [GEN_W-1:0] gen;
+    logic commit;  // the frame end carried the stream's pending commit
     logic signed [FBITS_W-1:0] bits;  // the frame's bits, exact or estimated
   } mrc_job_t;
 
@@ -333,20 +334,28 @@ package mrc_pkg;
   // ledger stream set-up at stream start
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
-    logic [FBITS_W-1:0] bits_per_frame;
-    logic [FBITS_W-1:0] buf_size;
-    logic [FBITS_W-1:0] buf_init;
+    logic [FBITS_W-1:0]  bits_per_frame;
+    logic [FBITS_W-1:0]  buf_size;
+    logic [FBITS_W-1:0]  buf_init;
   } mrc_ledger_cfg_t;
+
+  // committed rate and buffer size for the ledger
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [FBITS_W-1:0]  bits_per_frame;
+    logic [FBITS_W-1:0]  buf_size;
+  } mrc_ledger_update_t;
 
   // TEMPORAL LEVEL OF A CODING-ORDER POSITION
   // Position 0 is the HGOP's key frame, the rest follow the dyadic coding order.
   function automatic logic [LEVEL_W-1:0] level_of_position(input logic [GOP_LOG2_W-1:0] gop_log2,
                                                            input logic [3:0] position);
     logic [15:0][LEVEL_W-1:0] table_g16;
-    logic [7:0][LEVEL_W-1:0] table_g8;
-    logic [3:0][LEVEL_W-1:0] table_g4;
-    table_g16 = {3'd4, 3'd4, 3'd3, 3'd4, 3'd4, 3'd3, 3'd2, 3'd4,
-                 3'd4, 3'd3, 3'd4, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+    logic [ 7:0][LEVEL_W-1:0] table_g8;
+    logic [ 3:0][LEVEL_W-1:0] table_g4;
+    table_g16 = {
+      3'd4, 3'd4, 3'd3, 3'd4, 3'd4, 3'd3, 3'd2, 3'd4, 3'd4, 3'd3, 3'd4, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0
+    };
     table_g8 = {3'd3, 3'd3, 3'd2, 3'd3, 3'd3, 3'd2, 3'd1, 3'd0};
     table_g4 = {3'd2, 3'd2, 3'd1, 3'd0};
     case (gop_log2)

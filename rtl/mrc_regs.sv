@@ -33,6 +33,7 @@ module mrc_regs
     output logic              [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     output logic                                             regs_fe_valid,
     output logic              [NUM_STREAMS-1:0]              regs_fe_mask,
+    output logic              [NUM_STREAMS-1:0]              regs_fe_commit_mask,
     output logic                                             regs_fit_start_valid,
     output logic              [   STREAM_W-1:0]              regs_fit_start_stream,
 
@@ -44,6 +45,8 @@ module mrc_regs
     input logic                   alloc_regs_job_done_valid,
     input logic [   STREAM_W-1:0] alloc_regs_job_done_stream,
     input logic [    FRAME_W-1:0] alloc_regs_job_done_frame,
+    input logic                   alloc_regs_commit_done_valid,
+    input logic [   STREAM_W-1:0] alloc_regs_commit_done_stream,
 
     // Error events
     input mrc_err_vec_t arb_regs_err,
@@ -365,6 +368,7 @@ module mrc_regs
   // STREAM CONTROL
   logic [NUM_STREAMS-1:0] stream_enable;
   logic [NUM_STREAMS-1:0] stream_commit_pending;
+  logic [NUM_STREAMS-1:0] stream_commit_pending_next;
   mrc_stream_state_e [NUM_STREAMS-1:0] stream_state_next;
   logic [NUM_STREAMS-1:0] stream_fe_ignored;
   logic ctrl_write;
@@ -397,16 +401,20 @@ module mrc_regs
       .fit_regs_job_busy               (fit_regs_job_busy),
       .alloc_regs_start_done_valid     (alloc_regs_start_done_valid),
       .alloc_regs_start_done_stream    (alloc_regs_start_done_stream),
+      .alloc_regs_commit_done_valid    (alloc_regs_commit_done_valid),
+      .alloc_regs_commit_done_stream   (alloc_regs_commit_done_stream),
       .regs_stream_state               (regs_stream_state),
       .regs_stream_gen                 (regs_stream_gen),
       .regs_stream_port                (regs_stream_port),
       .regs_stream_frame               (regs_stream_frame),
       .regs_fe_valid                   (regs_fe_valid),
       .regs_fe_mask                    (regs_fe_mask),
+      .regs_fe_commit_mask             (regs_fe_commit_mask),
       .regs_fit_start_valid            (regs_fit_start_valid),
       .regs_fit_start_stream           (regs_fit_start_stream),
       .ctl_regs_enable                 (stream_enable),
       .ctl_regs_commit_pending         (stream_commit_pending),
+      .ctl_regs_commit_pending_next    (stream_commit_pending_next),
       .ctl_regs_state_next             (stream_state_next),
       .ctl_regs_fe_ignored             (stream_fe_ignored)
   );
@@ -414,7 +422,7 @@ module mrc_regs
   // Shadow writes are refused on the state of the acceptance cycle, which is
   // the next state of the cycle that decides them.
   assign shadow_refused = (stream_state_next[access_q.stream] == STREAM_STARTING) ||
-      stream_commit_pending[access_q.stream];
+      stream_commit_pending_next[access_q.stream];
 
   // GLOBAL REGISTERS
   logic [GUARD_W-1:0] fb_timeout_q;

@@ -32,6 +32,8 @@ module mrc_stream_ctl
     input logic [NUM_STREAMS-1:0] fit_regs_job_busy,
     input logic                   alloc_regs_start_done_valid,
     input logic [   STREAM_W-1:0] alloc_regs_start_done_stream,
+    input logic                   alloc_regs_commit_done_valid,
+    input logic [   STREAM_W-1:0] alloc_regs_commit_done_stream,
 
     // Stream state to all units
     output mrc_stream_state_e [NUM_STREAMS-1:0]              regs_stream_state,
@@ -40,12 +42,14 @@ module mrc_stream_ctl
     output logic              [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     output logic                                             regs_fe_valid,
     output logic              [NUM_STREAMS-1:0]              regs_fe_mask,
+    output logic              [NUM_STREAMS-1:0]              regs_fe_commit_mask,
     output logic                                             regs_fit_start_valid,
     output logic              [   STREAM_W-1:0]              regs_fit_start_stream,
 
     // Back to the register file
     output logic              [NUM_STREAMS-1:0] ctl_regs_enable,
     output logic              [NUM_STREAMS-1:0] ctl_regs_commit_pending,
+    output logic              [NUM_STREAMS-1:0] ctl_regs_commit_pending_next,
     output mrc_stream_state_e [NUM_STREAMS-1:0] ctl_regs_state_next,
     output logic              [NUM_STREAMS-1:0] ctl_regs_fe_ignored
 );
@@ -79,17 +83,21 @@ module mrc_stream_ctl
   logic [NUM_STREAMS-1:0] start_done_q;
   logic [NUM_STREAMS-1:0] enable_q;
   logic [NUM_STREAMS-1:0] commit_q;
+  logic [NUM_STREAMS-1:0] commit_d;
+  logic [NUM_STREAMS-1:0] carried_q;  // a frame end has taken the commit to the jobs
 
   logic [NUM_STREAMS-1:0] start_pending_q;
   logic start_valid_q;
   logic [STREAM_W-1:0] start_stream_q;
   logic [NUM_STREAMS-1:0] fe_taken_q;
+  logic [NUM_STREAMS-1:0] fe_commit_q;
   logic fe_valid_q;
 
   logic [NUM_STREAMS-1:0] enter_starting;
   logic [NUM_STREAMS-1:0] enter_flushing;
   logic [NUM_STREAMS-1:0] fe_taken;
   logic [NUM_STREAMS-1:0] fe_ignored;
+  logic [NUM_STREAMS-1:0] fe_commit;
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
 
@@ -103,7 +111,9 @@ module mrc_stream_ctl
     logic port_hit;
     logic [PORT_W-1:0] port_shadow_next;
     logic enter_active;
-    logic commit_next;
+    logic running_next;
+    logic commit_accept;
+    logic commit_done;
 
     // REQUEST DECODE
     assign ctrl_hit = regs_ctl_ctrl_write_valid && (regs_ctl_ctrl_write_stream == STREAM_W'(s));
@@ -172,9 +182,16 @@ module mrc_stream_ctl
     assign port_shadow_next = port_hit ? regs_ctl_port_write_port : port_shadow_q[s];
 
     // COMMIT
-    // A commit is only held by a running stream and is dropped on flush.
-    assign commit_next = ((state_d[s] == STREAM_STARTING) || (state_d[s] == STREAM_ACTIVE)) &&
-        (commit_q[s] || (ctrl_hit && regs_ctl_ctrl_write_commit));
+    // A commit is taken only by a stream that is running in the write's own
+    // cycle, so an enable write with commit set on a stopped stream ignores it.
+    // It is dropped on flush.
+    assign running_next = (state_d[s] == STREAM_STARTING) || (state_d[s] == STREAM_ACTIVE);
+    assign commit_accept = ctrl_hit && regs_ctl_ctrl_write_commit && !commit_q[s] &&
+        ((state_q[s] == STREAM_STARTING) || (state_q[s] == STREAM_ACTIVE));
+    assign commit_done = alloc_regs_commit_done_valid &&
+        (alloc_regs_commit_done_stream == STREAM_W'(s));
+    assign commit_d[s] = running_next && ((commit_q[s] && !commit_done) || commit_accept);
+    assign fe_commit[s] = fe_taken[s] && commit_q[s] && !carried_q[s];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -188,10 +205,12 @@ module mrc_stream_ctl
         start_done_q[s] <= 1'b0;
         enable_q[s] <= 1'b0;
         commit_q[s] <= 1'b0;
+        carried_q[s] <= 1'b0;
       end else begin
-        state_q[s]  <= state_d[s];
-        enable_q[s] <= enable_next;
-        commit_q[s] <= commit_next;
+        state_q[s]   <= state_d[s];
+        enable_q[s]  <= enable_next;
+        commit_q[s]  <= commit_d[s];
+        carried_q[s] <= commit_d[s] && (carried_q[s] || fe_commit[s]);
 
         if (port_hit) begin
           port_shadow_q[s] <= regs_ctl_port_write_port;
@@ -265,11 +284,13 @@ module mrc_stream_ctl
   // TAKEN FRAME ENDS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_taken_q <= '0;
-      fe_valid_q <= 1'b0;
+      fe_taken_q  <= '0;
+      fe_commit_q <= '0;
+      fe_valid_q  <= 1'b0;
     end else begin
-      fe_taken_q <= fe_taken;
-      fe_valid_q <= |fe_taken;
+      fe_taken_q  <= fe_taken;
+      fe_commit_q <= fe_commit;
+      fe_valid_q  <= |fe_taken;
     end
   end
 
@@ -280,11 +301,13 @@ module mrc_stream_ctl
   assign regs_stream_frame = frame_q;
   assign regs_fe_valid = fe_valid_q;
   assign regs_fe_mask = fe_taken_q;
+  assign regs_fe_commit_mask = fe_commit_q;
   assign regs_fit_start_valid = start_valid_q;
   assign regs_fit_start_stream = start_stream_q;
 
   assign ctl_regs_enable = enable_q;
   assign ctl_regs_commit_pending = commit_q;
+  assign ctl_regs_commit_pending_next = commit_d;
   assign ctl_regs_state_next = state_d;
   assign ctl_regs_fe_ignored = fe_ignored;
 

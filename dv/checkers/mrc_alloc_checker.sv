@@ -15,6 +15,14 @@ module mrc_alloc_checker
     input logic                          alloc_fit_job_ready,
     input logic                          alloc_fit_job_done_valid,
     input logic           [STREAM_W-1:0] alloc_fit_job_done_stream,
+    input logic                          alloc_regs_shadow_valid,
+    input logic                          alloc_ledger_update_valid,
+    input logic                          alloc_regs_job_done_valid,
+    input logic           [STREAM_W-1:0] alloc_regs_job_done_stream,
+    input logic                          alloc_regs_commit_done_valid,
+    input logic           [STREAM_W-1:0] alloc_regs_commit_done_stream,
+    input logic                          commit_report,
+    input logic                          commit_held,
     input logic                          budget_done_valid,
     input mrc_budget_lo_t                budget_done_lo,
     input logic                          share_write,
@@ -140,8 +148,36 @@ module mrc_alloc_checker
 
   assert property (@(posedge clk) disable iff (!armed_q)
       alloc_ctx_req_valid && alloc_ctx_req.bank == BANK_BUDGET
-      |-> alloc_ctx_req.addr[CTX_ADDR_W-1:1] == (CTX_ADDR_W - 1)'(job_q.stream))
+      |-> alloc_ctx_req.addr[CTX_ADDR_W-1:2] == (CTX_ADDR_W - 2)'(job_q.stream) &&
+          alloc_ctx_req.addr[1:0] <= WORD_COMMIT)
   else $error("mrc_alloc_checker: budget access to a stream without a job");
+
+  // COMMIT
+  assert property (@(posedge clk) disable iff (!armed_q)
+      alloc_regs_shadow_valid |-> busy_q && (job_q.kind == JOB_START || job_q.commit))
+  else $error("mrc_alloc_checker: shadow read by a job that neither starts nor commits");
+
+  // A job that carries a commit comes after the one that retired the last.
+  assert property (@(posedge clk) disable iff (!armed_q) busy_q && job_q.commit |-> !commit_report)
+  else
+    $error(
+        "mrc_alloc_checker: job of stream %0d frame %0d carries a commit while one is retiring",
+        job_q.stream,
+        job_q.frame
+    );
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      busy_q && job_q.kind == JOB_FRAME && job_q.commit && alloc_fit_job_done_valid |-> commit_held)
+  else $error("mrc_alloc_checker: commit job of stream %0d stored no commit", job_q.stream);
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      alloc_ledger_update_valid |-> busy_q && job_q.kind == JOB_FRAME && !alloc_fit_job_done_valid)
+  else $error("mrc_alloc_checker: ledger update outside a frame job");
+
+  assert property (@(posedge clk) disable iff (!armed_q)
+      alloc_regs_commit_done_valid
+      |-> alloc_regs_job_done_valid && alloc_regs_commit_done_stream == alloc_regs_job_done_stream)
+  else $error("mrc_alloc_checker: commit done without the job done of its stream");
 
   // BUDGET STATE
   // Level indices select among five entries, so 5 to 7 must never occur.
@@ -172,21 +208,29 @@ module mrc_alloc_checker
 endmodule
 
 bind mrc_alloc mrc_alloc_checker u_mrc_alloc_checker (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .ctx_phase                (ctx_phase),
-    .alloc_ctx_req_valid      (alloc_ctx_req_valid),
-    .alloc_ctx_req            (alloc_ctx_req),
-    .fit_alloc_job_valid      (fit_alloc_job_valid),
-    .fit_alloc_job            (fit_alloc_job),
-    .alloc_fit_job_ready      (alloc_fit_job_ready),
-    .alloc_fit_job_done_valid (alloc_fit_job_done_valid),
-    .alloc_fit_job_done_stream(alloc_fit_job_done_stream),
-    .budget_done_valid        (budget_done_valid),
-    .budget_done_lo           (budget_done_lo),
-    .share_write              (u_budget.share_write),
-    .share_level              (u_budget.share_level_q),
-    .adjust_valid             (u_budget.adjust_valid),
-    .adjust_level             (u_budget.adjust_level),
-    .record_level             (u_budget.level_q)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .ctx_phase                    (ctx_phase),
+    .alloc_ctx_req_valid          (alloc_ctx_req_valid),
+    .alloc_ctx_req                (alloc_ctx_req),
+    .fit_alloc_job_valid          (fit_alloc_job_valid),
+    .fit_alloc_job                (fit_alloc_job),
+    .alloc_fit_job_ready          (alloc_fit_job_ready),
+    .alloc_fit_job_done_valid     (alloc_fit_job_done_valid),
+    .alloc_fit_job_done_stream    (alloc_fit_job_done_stream),
+    .alloc_regs_shadow_valid      (alloc_regs_shadow_valid),
+    .alloc_ledger_update_valid    (alloc_ledger_update_valid),
+    .alloc_regs_job_done_valid    (alloc_regs_job_done_valid),
+    .alloc_regs_job_done_stream   (alloc_regs_job_done_stream),
+    .alloc_regs_commit_done_valid (alloc_regs_commit_done_valid),
+    .alloc_regs_commit_done_stream(alloc_regs_commit_done_stream),
+    .commit_report                (commit_report_q),
+    .commit_held                  (commit_q.valid),
+    .budget_done_valid            (budget_done_valid),
+    .budget_done_lo               (budget_done_lo),
+    .share_write                  (u_budget.share_write),
+    .share_level                  (u_budget.share_level_q),
+    .adjust_valid                 (u_budget.adjust_valid),
+    .adjust_level                 (u_budget.adjust_level),
+    .record_level                 (u_budget.level_q)
 );

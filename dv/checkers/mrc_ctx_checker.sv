@@ -43,7 +43,8 @@ module mrc_ctx_checker
 
   function automatic logic in_range(mrc_bank_e bank, logic [CTX_ADDR_W-1:0] addr);
     case (bank)
-      BANK_FPARAM, BANK_FSUM, BANK_BUDGET: in_range = 32'(addr) < 2 * MAX_STREAMS;
+      BANK_FPARAM, BANK_FSUM: in_range = 32'(addr) < 2 * MAX_STREAMS;
+      BANK_BUDGET: in_range = 32'(addr) < 4 * MAX_STREAMS;
       BANK_LEVEL: in_range = 32'(addr) < MAX_STREAMS * LEVEL_SLOTS;
       BANK_HIST: in_range = 32'(addr) < MAX_STREAMS * NUM_LEVELS * HISTORY_DEPTH;
       BANK_STREAM: in_range = 32'(addr) < MAX_STREAMS;

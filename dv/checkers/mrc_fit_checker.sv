@@ -12,6 +12,7 @@ module mrc_fit_checker
     input logic         [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     input logic                                        regs_fe_valid,
     input logic         [NUM_STREAMS-1:0]              regs_fe_mask,
+    input logic         [NUM_STREAMS-1:0]              regs_fe_commit_mask,
     input logic                                        regs_fit_start_valid,
     input logic         [   STREAM_W-1:0]              regs_fit_start_stream,
     input logic         [NUM_STREAMS-1:0]              fit_regs_job_busy,
@@ -36,6 +37,9 @@ module mrc_fit_checker
     input logic                                        engine_fitted,
     input mrc_model_t                                  engine_model,
     input mrc_ctx_req_t                                fit_ctx_req,
+    input logic                                        record_arrival,
+    input mrc_fparam_t                                 record_word,
+    input logic         [    FRAME_W-1:0]              job_frame,
     input logic                                        back_level_write,
     input logic                                        start_level_write
 );
@@ -109,6 +113,7 @@ module mrc_fit_checker
           expected_q[s].frame <= (regs_fit_start_valid && 32'(regs_fit_start_stream) == s) ?
                                  '0 : regs_stream_frame[s];
           expected_q[s].gen <= regs_stream_gen[s];
+          expected_q[s].commit <= regs_fe_valid && regs_fe_commit_mask[s];
         end
       end
       if (handoff) begin
@@ -151,10 +156,11 @@ module mrc_fit_checker
   assert property (@(posedge clk) disable iff (!armed_q)
       handoff |-> fit_alloc_job.kind == expected_q[fit_alloc_job.stream].kind &&
       fit_alloc_job.frame == expected_q[fit_alloc_job.stream].frame &&
-      fit_alloc_job.gen == expected_q[fit_alloc_job.stream].gen)
+      fit_alloc_job.gen == expected_q[fit_alloc_job.stream].gen &&
+      fit_alloc_job.commit == expected_q[fit_alloc_job.stream].commit)
   else
     $error(
-        "mrc_fit_checker: job of stream %0d handed off with a wrong frame, gen or kind",
+        "mrc_fit_checker: job of stream %0d handed off with a wrong frame, gen, kind or commit",
         fit_alloc_job.stream
     );
 
@@ -239,6 +245,19 @@ module mrc_fit_checker
       level_write |-> back_level_write || start_level_write)
   else $error("mrc_fit_checker: level word written outside the back end and stream start");
 
+  // The job takes its frame's level from the frame's own record, which job
+  // f - 2 or the start wrote and job f has not yet replaced.
+  a_record_of_frame :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      record_arrival |-> record_word.valid && record_word.frame == job_frame &&
+                         32'(record_word.level) < NUM_LEVELS)
+  else
+    $error(
+        "mrc_fit_checker: job of frame %0d read the record of frame %0d",
+        job_frame,
+        record_word.frame
+    );
+
   // CTX AND LEDGER
   a_fit_phase :
   assert property (@(posedge clk) disable iff (!armed_q) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
@@ -279,6 +298,7 @@ bind mrc_fit mrc_fit_checker #(
     .regs_stream_frame        (regs_stream_frame),
     .regs_fe_valid            (regs_fe_valid),
     .regs_fe_mask             (regs_fe_mask),
+    .regs_fe_commit_mask      (regs_fe_commit_mask),
     .regs_fit_start_valid     (regs_fit_start_valid),
     .regs_fit_start_stream    (regs_fit_start_stream),
     .fit_regs_job_busy        (fit_regs_job_busy),
@@ -303,6 +323,9 @@ bind mrc_fit mrc_fit_checker #(
     .engine_fitted            (engine_fitted),
     .engine_model             (engine_model),
     .fit_ctx_req              (fit_ctx_req),
+    .record_arrival           (read_arrival && read_kind_q[1] == READ_RECORD),
+    .record_word              (record_word),
+    .job_frame                (job_q.frame),
     .back_level_write         (back_state_q == BACK_HANDOFF),
     .start_level_write        (state_q == FIT_INIT_LEVELS || state_q == FIT_QUEUE)
 );

@@ -23,6 +23,11 @@ module mrc_regs_checker
     input logic              [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     input logic                                             regs_fe_valid,
     input logic              [NUM_STREAMS-1:0]              regs_fe_mask,
+    input logic              [NUM_STREAMS-1:0]              regs_fe_commit_mask,
+    input logic              [NUM_STREAMS-1:0]              commit_pending,
+    input logic              [NUM_STREAMS-1:0]              commit_carried,
+    input logic                                             alloc_regs_commit_done_valid,
+    input logic              [   STREAM_W-1:0]              alloc_regs_commit_done_stream,
     input logic                                             regs_fit_start_valid,
     input logic              [   STREAM_W-1:0]              regs_fit_start_stream,
 
@@ -120,6 +125,35 @@ module mrc_regs_checker
   a_fe_valid_matches_mask :
   assert property (@(posedge clk) disable iff (!armed_q) regs_fe_valid == (regs_fe_mask != '0))
   else $error("mrc_regs_checker: taken frame-end valid disagrees with its mask");
+
+  // COMMIT
+  a_commit_with_frame_end :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      (regs_fe_commit_mask & ~regs_fe_mask) == '0)
+  else $error("mrc_regs_checker: commit carried without a taken frame end");
+
+  // The mask is registered, so it is checked against the commit state of the
+  // frame end's own cycle.
+  logic [NUM_STREAMS-1:0] carry_allowed_q;
+
+  always_ff @(posedge clk) begin
+    carry_allowed_q <= commit_pending & ~commit_carried;
+  end
+
+  a_commit_carried_once :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      (regs_fe_commit_mask & ~carry_allowed_q) == '0)
+  else $error("mrc_regs_checker: commit carried twice or without a pending commit");
+
+  a_commit_done_carried :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      alloc_regs_commit_done_valid |-> commit_pending[alloc_regs_commit_done_stream] &&
+                                       commit_carried[alloc_regs_commit_done_stream])
+  else
+    $error(
+        "mrc_regs_checker: commit done for stream %0d, which carries no commit",
+        alloc_regs_commit_done_stream
+    );
 
   // START JOBS
   a_start_names_starting_stream :
@@ -223,30 +257,35 @@ endmodule
 bind mrc_regs mrc_regs_checker #(
     .NUM_STREAMS(NUM_STREAMS)
 ) u_mrc_regs_checker (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .apb_psel                (apb_psel),
-    .apb_penable             (apb_penable),
-    .apb_pwrite              (apb_pwrite),
-    .apb_paddr               (apb_paddr),
-    .apb_pwdata              (apb_pwdata),
-    .apb_pready              (apb_pready),
-    .apb_pslverr             (apb_pslverr),
-    .mrc_pipe_fe_ready       (mrc_pipe_fe_ready),
-    .mrc_host_irq            (mrc_host_irq),
-    .regs_stream_state       (regs_stream_state),
-    .regs_stream_gen         (regs_stream_gen),
-    .regs_stream_frame       (regs_stream_frame),
-    .regs_fe_valid           (regs_fe_valid),
-    .regs_fe_mask            (regs_fe_mask),
-    .regs_fit_start_valid    (regs_fit_start_valid),
-    .regs_fit_start_stream   (regs_fit_start_stream),
-    .alloc_regs_shadow_valid (alloc_regs_shadow_valid),
-    .alloc_regs_shadow_stream(alloc_regs_shadow_stream),
-    .regs_alloc_shadow_ready (regs_alloc_shadow_ready),
-    .regs_alloc_shadow_rvalid(regs_alloc_shadow_rvalid),
-    .regs_ctx_dbg_valid      (regs_ctx_dbg_valid),
-    .regs_ctx_dbg_bank       (regs_ctx_dbg_bank),
-    .regs_ctx_dbg_addr       (regs_ctx_dbg_addr),
-    .ctx_regs_dbg_ready      (ctx_regs_dbg_ready)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .apb_psel                     (apb_psel),
+    .apb_penable                  (apb_penable),
+    .apb_pwrite                   (apb_pwrite),
+    .apb_paddr                    (apb_paddr),
+    .apb_pwdata                   (apb_pwdata),
+    .apb_pready                   (apb_pready),
+    .apb_pslverr                  (apb_pslverr),
+    .mrc_pipe_fe_ready            (mrc_pipe_fe_ready),
+    .mrc_host_irq                 (mrc_host_irq),
+    .regs_stream_state            (regs_stream_state),
+    .regs_stream_gen              (regs_stream_gen),
+    .regs_stream_frame            (regs_stream_frame),
+    .regs_fe_valid                (regs_fe_valid),
+    .regs_fe_mask                 (regs_fe_mask),
+    .regs_fe_commit_mask          (regs_fe_commit_mask),
+    .commit_pending               (u_stream_ctl.commit_q),
+    .commit_carried               (u_stream_ctl.carried_q),
+    .alloc_regs_commit_done_valid (alloc_regs_commit_done_valid),
+    .alloc_regs_commit_done_stream(alloc_regs_commit_done_stream),
+    .regs_fit_start_valid         (regs_fit_start_valid),
+    .regs_fit_start_stream        (regs_fit_start_stream),
+    .alloc_regs_shadow_valid      (alloc_regs_shadow_valid),
+    .alloc_regs_shadow_stream     (alloc_regs_shadow_stream),
+    .regs_alloc_shadow_ready      (regs_alloc_shadow_ready),
+    .regs_alloc_shadow_rvalid     (regs_alloc_shadow_rvalid),
+    .regs_ctx_dbg_valid           (regs_ctx_dbg_valid),
+    .regs_ctx_dbg_bank            (regs_ctx_dbg_bank),
+    .regs_ctx_dbg_addr            (regs_ctx_dbg_addr),
+    .ctx_regs_dbg_ready           (ctx_regs_dbg_ready)
 );
