@@ -77,6 +77,9 @@ are ``source_destination_meaning``. The units share these outputs of
    * - ``regs_fe_valid``, ``regs_fe_mask``
      - frame ends taken, in the cycle after the frame-end transfer; the frame
        index of a stream in the mask is incremented at the end of this cycle
+   * - ``regs_fe_commit_mask``
+     - the streams of ``regs_fe_mask`` whose frame end carries a pending
+       commit
 
 A unit that needs the value of one of these in the acceptance cycle of a
 transfer keeps its own delayed copy. Error events go to ``mrc_regs`` as
@@ -140,6 +143,40 @@ and 1, sets up the stream in ``mrc_ledger`` (``alloc_ledger_cfg_*``) and
 reports ``alloc_regs_start_done_*``. A frame job of frame f writes record
 f + 2 and reports ``alloc_regs_job_done_*``.
 
+The level of frame f is the ``level`` field of its own record, which
+``mrc_fit`` reads from the frame parameter bank before ``mrc_alloc`` replaces
+it with record f + 2. Positions count from the last structure change, so the
+frame index alone does not give the level.
+
+Commit
+------
+
+``mrc_regs`` holds one pending commit per stream. The first frame end it
+takes for the stream after the commit write sets the stream's bit of
+``regs_fe_commit_mask``, and ``mrc_fit`` copies the bit into the ``commit``
+field of that job. A flush drops the pending commit.
+
+``mrc_alloc`` handles the commit in the budget word 2 of the stream:
+
+* A frame job reads word 2 with the other budget words. A job with the commit
+  bit then reads the shadow word, checks it as a start does and stores it in
+  word 2 with both groups not yet applied.
+* Before the budget steps of each record, a stored group is applied if the
+  record begins an HGOP (weights and limits) or an intra period (rate and
+  structure). Both tests use the position counters as read, which follow the
+  structure in force before the commit. Weights and limits go first.
+* The rate group clears ``hgops_begun`` and ``seeded`` and restarts the
+  position counters, rewrites the stream word and sends
+  ``alloc_ledger_update_*`` (the new ``BITS_PER_FRAME`` and ``BUF_SIZE``).
+  The ledger takes both over at the stream's next frame end, which is that
+  of frame r - 1. That frame end still drains the old rate, and only feedback
+  accepted after it is checked against the new size.
+* The job after the one that applied the last group clears word 2 and pulses
+  ``alloc_regs_commit_done_*`` in the cycle of its ``alloc_regs_job_done_*``,
+  so ``CTRL.commit`` clears in the cycle ``JOB_FRAME`` shows that job.
+
+A start writes word 2 with no commit.
+
 Context memory
 --------------
 
@@ -160,7 +197,7 @@ clients ever share a bank in one cycle.
      - 128 x 256
      - {stream, frame[0]}
      - alloc
-     - blk
+     - blk, fit
      - 2 x fakeram7_64x256
    * - frame sums
      - 128 x 256
@@ -184,14 +221,17 @@ clients ever share a bank in one cycle.
      - 64 x 256
      - stream
      - alloc
-     - alloc, fit
+     - alloc
      - 1 x fakeram7_64x256
    * - budgets
-     - 128 x 256
-     - {stream, half}
+     - 256 x 256
+     - {stream, word[1:0]}
      - alloc
      - alloc
-     - 2 x fakeram7_64x256
+     - 1 x fakeram7_256x256
+
+The budget words of a stream are the period and level counts (word 0), the
+level budgets (word 1) and a carried commit (word 2). Word 3 is unused.
 
 The ledger pools are ``mrc_ram_1r1w`` instances of 384 x 64, three
 fakeregfile_128x64 each, and the shadow configuration is one
