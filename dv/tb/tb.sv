@@ -204,6 +204,7 @@ module tb;
   `include "tests_load.svh"
   `include "tests_errors.svh"
   `include "tests_mutants.svh"
+  `include "tests_commit.svh"
   `include "tests_isolation.svh"
   `include "tests_reset.svh"
   `include "tests_error_table.svh"
@@ -248,6 +249,7 @@ module tb;
       "commit_load": test_commit_load();
       "accuracy": test_accuracy();
       "timeout_edges": test_timeout_edges();
+      "commit_structure": test_commit_structure();
       "debug_reads": test_debug_reads();
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
