@@ -211,6 +211,7 @@ module tb;
   `include "tests_meetings.svh"
   `include "tests_rate.svh"
   `include "tests_regs.svh"
+  `include "tests_coverage.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -251,6 +252,14 @@ module tb;
       "timeout_edges": test_timeout_edges();
       "commit_structure": test_commit_structure();
       "debug_reads": test_debug_reads();
+      "global_registers": test_global_registers();
+      "target_xi2": test_target_xi2();
+      "bounds": test_bounds();
+      "ctrl_meetings": test_ctrl_meetings();
+      "stale_job": test_stale_job();
+      "full_fifos": test_full_fifos();
+      "budget_limits": test_budget_limits();
+      "long_fit": test_long_fit();
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end
