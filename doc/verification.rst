@@ -430,6 +430,70 @@ edge that completes each transfer, once the block has left reset.
      - BUF_OVERFLOW and BUF_UNDERFLOW read back from a stream's ERROR
        register
 
+Coverage tests
+~~~~~~~~~~~~~~
+
+The tests below (``dv/tests/cases/tests_coverage.svh``) reach points that
+the test plan's tests leave open. Like every test they compare each response
+and register read with the model, and the checks they add are listed with
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - set-up
+     - what it reaches and checks
+   * - ``global_registers``
+     - eight streams in all four resolution classes at G = 2, 4 and 8, four
+       frames, guard 2,000
+     - writes with partial strobes and read-back of every global register the
+       other tests leave at reset, the unmapped fourth word of each ``DEF_*``
+       group, JOB_TIME before and after a job, initial QPs with 0 to 5
+       thresholds met, ``FALLBACK_QP`` on gated responses, P0 at both ends of
+       the INV1P0 table and above ``P0_MAX``, ``BLOCK_CAP`` of 1 and 0
+   * - ``target_xi2``
+     - ``DEF_XI2`` of level 0 at 16 x 1,600, four streams at G = 1 with one
+       HGOP per intra period
+     - frame and block targets exactly at xi2, one bit below and one bit
+       above it; QP equal to ``qp_max`` in frames 0 and 1 at and below xi2 and
+       different from it above
+   * - ``bounds``
+     - five streams, six frames
+     - zero-complexity blocks whose level's previous complexity is zero, also
+       with one block per frame, ``qp_min`` equal to ``qp_max``, and buffer
+       bounds pushed past both QP limits by a step of 15
+   * - ``ctrl_meetings``
+     - streams 0 to 4, guard 1,000
+     - a request in the cycle of an enable write on a DISABLED and on an
+       ACTIVE stream, of a commit write, of a write clearing enable and of a
+       flush write, each a failure if missed; flush on a DISABLED, a STARTING
+       and a FLUSHING stream; a start with shadow accesses of another stream
+       queued behind it
+   * - ``stale_job``
+     - one stream, guard 1,000
+     - a flush while the stream's job waits for a held feedback, which then
+       comes for the old generation before the timeout, and a restart
+   * - ``full_fifos``
+     - eight streams, two per port
+     - twelve back-to-back requests of one stream fill every port's request
+       FIFO (a failure if a port never stalls), twelve requests per port with
+       no response taken (a failure if fewer are accepted), then bursts of six
+       against ports ready one cycle in five
+   * - ``budget_limits``
+     - four streams, six frames
+     - the budget carried into an intra period clamped at minus and plus one
+       period, uniform and weighted targets above 2^31 - 1, ``qp_max`` above
+       51 at a start
+   * - ``long_fit``
+     - four streams of 13 blocks with directed statistics, 18 frames
+       (``+frames=N``)
+     - scenes up to eight times calmer or busier from frame to frame, a fade
+       to black and back, VOD zero; history rings that wrap, negative
+       predictions, singular fits, the sigma step without a VOD term and
+       weighted targets on every frame job; a failure if a frame end is
+       ignored
+
 Exclusions
 ~~~~~~~~~~
 
@@ -439,13 +503,19 @@ state has an arm for each value, and the out-of-range arms of the stream index
 checks in ``mrc_regs`` and ``mrc_ledger``, which a 64-stream build cannot
 reach. The STREAM status bin is excluded for the same reason.
 
+The NO_RECORD bin is excluded as well. A frame end is taken only once the
+stream's previous job has finished, and that job prepares the record of the
+frame after next, so every frame has its record when it begins (Minnow-RC
+interface specification, section Frame end). Lowering ``GUARD_CYCLES`` does
+not change this, and ``no_record`` stays a known issue until the
+specification says how the status can arise.
+
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (JOBS=2) built the tree just after the
-model fit and budget allocation RTL had landed, and ran the 15 tests then in
-the list. Every test passed but ``random_init`` (see below). The tests added
-after that run are not in these figures.
+The last run of ``make coverage`` built the tree of the commit that added the
+coverage tests and ran the 40 tests then in the list with JOBS=4. Every cover
+point of the test plan was hit, apart from the two excluded bins.
 
 .. list-table::
    :header-rows: 1
@@ -454,78 +524,85 @@ after that run are not in these figures.
      - line
      - branch
    * - ``mrc_regs``
-     - 91.2% (145/159)
-     - 86.6% (103/119)
+     - 99.4% (158/159)
+     - 100.0% (119/119)
    * - ``mrc_arb``
      - 98.6% (68/69)
-     - 90.0% (90/100)
+     - 100.0% (100/100)
    * - ``mrc_blk``
-     - 94.4% (301/319)
-     - 96.7% (145/150)
+     - 100.0% (319/319)
+     - 98.7% (148/150)
    * - ``mrc_ledger``
-     - 98.5% (67/68)
-     - 97.3% (107/110)
+     - 100.0% (71/71)
+     - 99.1% (105/106)
    * - ``mrc_ctx``
-     - 97.0% (32/33)
-     - 95.8% (23/24)
+     - 100.0% (33/33)
+     - 100.0% (24/24)
    * - ``mrc_fit``
-     - 84.2% (239/284)
-     - 87.4% (402/460)
+     - 94.7% (269/284)
+     - 96.1% (442/460)
    * - ``mrc_alloc``
-     - 90.3% (195/216)
-     - 91.1% (204/224)
+     - 97.0% (224/231)
+     - 97.6% (246/252)
    * - shared
-     - 71.9% (471/655)
-     - 97.3% (72/74)
+     - 91.3% (598/655)
+     - 100.0% (74/74)
    * - total
-     - 84.2% (1519/1804)
-     - 90.9% (1148/1263)
+     - 95.6% (1741/1822)
+     - 97.9% (1260/1287)
 
-The line total is below the target, and eight cover points are unhit, so
-``make coverage`` fails. These cover points are open, with the test that
-would close each:
+Both totals meet the target and the coverage check passed. ``make coverage``
+still failed, because ``random_init`` failed outside the known issues: from a
+random start state ``mrc_alloc_checker`` reported a commit done without the
+job done of its stream on every cycle until the thousandth error. No test of
+this section failed.
 
-* NO_RECORD: no test set ``GUARD_CYCLES`` below the job time.
-* BUF_OVERFLOW: no stream's fullness passed ``BUF_SIZE``.
-* A frame end and a request of one stream in one cycle, and a request in the
-  cycle of a flush or enable write of its stream: the random traffic never
-  met them. They need directed placement in an exact cycle.
-* A full request FIFO on ports 1 to 3: only port 0 filled. Back-to-back
-  bursts longer than the 8-entry FIFO on each port would fill them.
+These points were left unhit:
 
-The largest line and branch holes are these:
+* ``mrc_exp2_rom``, 57 of 257 entries. A frame job looks up one entry for a
+  weighted target, taken from the low byte of a sensitivity difference, and
+  the fit reaches only the 96 entries ``floor(8 * r / 3)``. The other entries
+  are drawn at random by the weighted targets, and drawing all of them would
+  take several times the jobs that ``long_fit`` and ``accuracy`` run.
+* Saturating arms of the fit (``mrc_fit_engine``, ``mrc_fit_predict``,
+  ``mrc_fit_sigma_pass``, about 30 points): xi2, ``log2_xi1``, sigma, U and
+  the predictor's correction at their limits, a sigma step with SN <= 0 and a
+  zero sigma. The plant's bits follow the model's own form, so its fits stay
+  far from these limits.
+* The sensitivity clamps of the allocation (``mrc_alloc_budget`` line 355,
+  ``mrc_alloc_qp`` lines 244 and 246), which need a log2 sensitivity or a
+  change of it beyond 8, and a record of a level with no frame left in its
+  HGOP (``mrc_alloc_budget`` line 591).
+* The shadow handshake of a start (``mrc_alloc`` lines 199 to 206).
+  ``ctrl_meetings`` queues shadow accesses of another stream behind a start,
+  and still the start's read was never held off.
+* A frame whose bits are negative as a signed 32-bit value
+  (``mrc_fit_average`` line 36), which takes more than 2^31 bits in one frame.
+* Two arms of the folded QP bounds in ``mrc_blk`` (lines 653 and 654), which
+  ``bounds`` aimed at with ``qp_min`` equal to ``qp_max`` and steps of 15
+  without reaching them.
+* The ``default`` arms of five state cases (``mrc_alloc``,
+  ``mrc_alloc_budget`` twice, ``mrc_fit`` twice) and of the register select
+  in ``mrc_regs``, and single arms in ``mrc_alloc`` (line 268),
+  ``mrc_arb`` (line 148) and ``mrc_ledger`` (line 390). Whether these can be reached depends on
+  encodings inside the units, which we have not read, so they are neither
+  tested nor excluded.
 
-* ``mrc_exp2_rom`` (176 of 257 entries unhit) and ``mrc_fit_predict`` (66
-  points): the fit sees few distinct mean QPs and predictor cases.
-* ``mrc_alloc_budget`` (29 points) and ``mrc_fit_engine`` (19 points).
-* ``mrc_regs`` (29 points): writes of ``VOD_MAX``, ``P0_MAX``, ``BLOCK_CAP``,
-  ``FALLBACK_QP``, ``INITQP_THRESH``, ``INITQP_QP`` and the ``DEF_*``
-  registers, the unmapped fourth word of each ``DEF_*`` group and
-  ``JOB_TIME`` before a job has finished.
-* ``mrc_inv1p0_rom`` (18 entries): P0 values 1 to 6, 225, 227 and 244 to 253
-  never occur.
-* ``mrc_arb``: the response FIFO (the 61-bit ``mrc_fifo``) is never written,
-  because no port ever has two responses waiting. Bursts under response
-  backpressure would fill it.
-* ``mrc_blk``: P0 above ``P0_MAX``, a zero-complexity block whose level has a
-  previous complexity of zero or whose frame has one block, QP limits that
-  cross the frame and buffer bounds, and a zero block cap.
-
-The run took 814 s on a machine shared with other jobs (load average 40 to
-80 on eight cores), of which the build took 211 s. The three load tests take
-most of the rest.
+The run took 35 minutes on a machine shared with other jobs (load average 8
+to 18 on eight cores), of which the build took 411 s. The tests took 5,493 s
+of wall time between them, so we expect a run with JOBS=2 to take about 50
+minutes. That run was not made.
+``commit_structure``, ``commit_load``, ``errors_isolation``, ``full_load``
+and ``refit_bound`` take more than half of that, while the coverage tests
+above take 229 s together, none more than 56 s.
 
 Limits
 ~~~~~~
 
 * Verilator is a two-state simulator. Top-level tests start from zeros, and
   ``+random_start`` tests from a random state.
-* Under Verilator, ``random_init`` fails at the first clock edge, where
-  ``mrc_regs_checker`` finds outputs active in reset. The synchronizer's
-  second flop can start low, so no falling reset edge reaches the units, and
-  they are reset only by the first clock edge in reset. The in-reset
-  assertions must skip that edge. Its data still counts, because a run ends
-  only at its thousandth error.
+* A test that stops at its thousandth error, as ``random_init`` did in the
+  last run, still adds its data.
 * The hole list and the exclusions read the current sources, so a file that
   changes between the build and the check shows the wrong text, and its
   exclusions may match no point.
