@@ -186,21 +186,44 @@ mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 
 # FORMAL
 # SymbiYosys resolves the files of a proof from the working directory, so
-# each proof runs inside dv/formal.
+# each proof runs inside dv/formal. The tasks are listed longest first, so
+# that FORMAL_JOBS of them at once finish close together. Every task runs even
+# when another fails, and the table of results is printed at the end.
 FORMAL_DIR := $(abspath $(BUILD_DIR)/formal)
+FORMAL_JOBS ?= 2
+FORMAL_TASKS := mrc_ledger.balance_deep mrc_arb.short mrc_ledger.balance mrc_arb.bmc \
+  mrc_ledger.entries mrc_ledger.bmc
+formal_targets := $(addprefix formal-,$(FORMAL_TASKS))
 formal_run = cd dv/formal && sby -f -d $(FORMAL_DIR)/$(1)_$(2) $(1).sby $(2)
 
-formal: formal-arb formal-ledger
+.PHONY: $(formal_targets) formal-summary
 
-formal-arb:
-	mkdir -p $(FORMAL_DIR)
-	$(call formal_run,mrc_arb,bmc)
-	$(call formal_run,mrc_arb,short)
+formal:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(formal_targets) || status=$$?; \
+	$(MAKE) --no-print-directory formal-summary; \
+	exit $$status
 
-formal-ledger:
+formal-arb: $(filter formal-mrc_arb.%,$(formal_targets))
+
+formal-ledger: $(filter formal-mrc_ledger.%,$(formal_targets))
+
+$(formal_targets): formal-%:
+	rm -rf $(FORMAL_DIR)/$(subst .,_,$*)
 	mkdir -p $(FORMAL_DIR)
-	$(call formal_run,mrc_ledger,bmc)
-	$(call formal_run,mrc_ledger,short)
+	$(call formal_run,$(basename $*),$(patsubst .%,%,$(suffix $*)))
+
+# A task that left no status file did not finish and shows as MISSING.
+formal-summary:
+	@printf '%-24s %-6s %-10s %s\n' task depth result seconds
+	@for task in $(subst .,_,$(FORMAL_TASKS)); do \
+	  dir=$(FORMAL_DIR)/$$task; \
+	  result=MISSING; \
+	  [ -f $$dir/status ] && read -r result code cpu < $$dir/status; \
+	  depth=$$(sed -n 's/^depth //p' $$dir/config.sby 2>/dev/null); \
+	  wall=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null); \
+	  printf '%-24s %-6s %-10s %s\n' $$task "$$depth" $$result "$$wall"; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)

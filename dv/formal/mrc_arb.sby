@@ -5,13 +5,14 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 34
 short: mode bmc
 short: depth 24
 prove: mode prove
+~prove: timeout 900
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 short: smtbmc bitwuzla
 prove: abc pdr
 
@@ -20,6 +21,7 @@ bmc: read_slang mrc_pkg.sv mrc_fifo.sv mrc_arb.sv mrc_arb_formal.sv --top mrc_ar
 short: read_slang mrc_pkg.sv mrc_fifo.sv mrc_arb.sv mrc_arb_formal.sv --top mrc_arb_formal -G FLIGHT_LATENCY=4
 prove: read_slang mrc_pkg.sv mrc_fifo.sv mrc_arb.sv mrc_arb_formal.sv --top mrc_arb_formal
 prep -top mrc_arb_formal
+memory_map
 setundef -undriven -anyseq
 setundef -anyseq
 

@@ -2,10 +2,12 @@
 module mrc_ledger_formal
   import mrc_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS    = 2,
-    parameter int unsigned NUM_STREAMS  = 4,
-    parameter int unsigned LEDGER_DEPTH = 4,
-    parameter int unsigned WRITEBACK_LATENCY = BLK_LATENCY  // issue to writeback
+    parameter int unsigned NUM_PORTS         = 2,
+    parameter int unsigned NUM_STREAMS       = 4,
+    parameter int unsigned LEDGER_DEPTH      = 4,
+    parameter int unsigned WRITEBACK_LATENCY = BLK_LATENCY,  // issue to writeback
+    parameter bit          CHECK_ENTRIES     = 1'b1,         // pool and shadow assertions
+    parameter bit          CHECK_BALANCE     = 1'b1          // a_inflight_balance
 ) (
     input logic clk,
 
@@ -38,7 +40,7 @@ module mrc_ledger_formal
     input logic            [NUM_STREAMS-1:0] fe_mask
 );
 
-  localparam int unsigned INDEX_W = $clog2(NUM_STREAMS);
+  localparam int unsigned INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned ENTRY_W = $clog2(LEDGER_DEPTH);
   localparam int unsigned HOLD_W = $clog2(ISSUE_INTERVAL);
   localparam int unsigned LINE_DEPTH = WRITEBACK_LATENCY + 1;  // take to writeback
@@ -239,6 +241,18 @@ module mrc_ledger_formal
         !in_blk_q[stream] && settle_q[stream] == '0 && !stream_take[stream] &&
         (!fe_seen_q[stream] || fe_age_q[stream] >= guard_q)));
 
+    // The frame end reopens the slot of the frame before the one it closes.
+    // That frame must be done (complete or timed out) first, because the full
+    // design takes a frame end only after the previous frame's job, and that
+    // job waits for the ledger to report its frame closed.
+    logic reopen_slot;
+
+    assign reopen_slot = !u_ledger.stream_current[stream];
+
+    a_env_fe_reopen :
+    assume property (@(posedge clk) !stream_fe[stream] ||
+        !u_ledger.slot_valid[stream][reopen_slot] || u_ledger.slot_done[stream][reopen_slot]);
+
     a_env_setup :
     assume property (@(posedge clk) !stream_setup[stream] || (!active_q[stream] &&
         !in_blk_q[stream] && !stream_take[stream] && !flush[stream] &&
@@ -346,12 +360,16 @@ module mrc_ledger_formal
 
   // SHADOW ENTRIES
   // Every entry is followed from take to retire. A feedback retires an entry
-  // when its tag names a live, written entry with the same reuse count and
-  // its stream, frame and block are the entry's, two cycles after acceptance.
+  // two cycles after acceptance when its tag names a live entry, written back
+  // before the acceptance cycle, with the same reuse count, and its stream,
+  // frame and block are the entry's.
   logic [NUM_PORTS-1:0] fb_valid_q1;
   logic [NUM_PORTS-1:0] fb_valid_q2;
   mrc_fb_t [NUM_PORTS-1:0] fb_q1;
   mrc_fb_t [NUM_PORTS-1:0] fb_q2;
+  logic [NUM_PORTS-1:0] fb_written;  // written bit of the acceptance cycle
+  logic [NUM_PORTS-1:0] fb_written_q1;
+  logic [NUM_PORTS-1:0] fb_written_q2;
   logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_live_q;
   logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_filled_q;
   logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0][TAG_REUSE_W-1:0] shadow_reuse_q;
@@ -372,19 +390,24 @@ module mrc_ledger_formal
   end
 
   always_ff @(posedge clk) begin
-    fb_q1 <= ec_mrc_fb;
-    fb_q2 <= fb_q1;
+    fb_q1         <= ec_mrc_fb;
+    fb_q2         <= fb_q1;
+    fb_written_q1 <= fb_written;
+    fb_written_q2 <= fb_written_q1;
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_shadow
     record_t retire_record;
     logic retire_in_range;
 
+    assign fb_written[port] = 32'(ec_mrc_fb[port].tag.index) < LEDGER_DEPTH &&
+        shadow_filled_q[port][ENTRY_W'(ec_mrc_fb[port].tag.index)];
     assign retire_entry[port] = ENTRY_W'(fb_q2[port].tag.index);
     assign retire_in_range = 32'(fb_q2[port].tag.index) < LEDGER_DEPTH;
     assign retire_record = record_table_q[port][retire_entry[port]];
     assign retire_expected[port] = fb_valid_q2[port] && retire_in_range &&
-        shadow_live_q[port][retire_entry[port]] && shadow_filled_q[port][retire_entry[port]] &&
+        shadow_live_q[port][retire_entry[port]] && fb_written_q2[port] &&
+        shadow_filled_q[port][retire_entry[port]] &&
         shadow_reuse_q[port][retire_entry[port]] == fb_q2[port].tag.reuse &&
         retire_record.stream == fb_q2[port].stream && retire_record.frame == fb_q2[port].frame &&
         retire_record.block == fb_q2[port].block;
@@ -462,24 +485,26 @@ module mrc_ledger_formal
       end
     end
 
-    a_offer_free :
-    assert property (@(posedge clk) !armed_q || !ledger_arb_free_valid[port] ||
+    if (CHECK_ENTRIES) begin : g_check
+      a_offer_free :
+      assert property (@(posedge clk) !armed_q || !ledger_arb_free_valid[port] ||
         (offer_in_range && !shadow_live_q[port][offer_entry]));
 
-    a_reuse_advances :
-    assert property (@(posedge clk) !armed_q || !ledger_arb_free_valid[port] ||
+      a_reuse_advances :
+      assert property (@(posedge clk) !armed_q || !ledger_arb_free_valid[port] ||
         ledger_arb_free_tag[port].reuse == shadow_reuse_q[port][offer_entry] + 1'b1);
 
-    a_live_kept :
-    assert property (@(posedge clk) !armed_q || design_live == shadow_live_q[port]);
+      a_live_kept :
+      assert property (@(posedge clk) !armed_q || design_live == shadow_live_q[port]);
 
-    a_retire_exact :
-    assert property (@(posedge clk) !armed_q ||
+      a_retire_exact :
+      assert property (@(posedge clk) !armed_q ||
         u_ledger.g_port[port].u_pool.match_hit_s2 == retire_expected[port]);
 
-    a_offer_progress :
-    assert property (@(posedge clk) !armed_q || !free_any_q2 || take_q1 ||
+      a_offer_progress :
+      assert property (@(posedge clk) !armed_q || !free_any_q2 || take_q1 ||
         ledger_arb_free_valid[port]);
+    end
   end
 
   // STREAM BALANCE
@@ -515,30 +540,39 @@ module mrc_ledger_formal
     end
   end
 
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_balance
-    logic [FBITS_W-1:0] expected_inflight;
-    logic [FBITS_W-1:0] design_inflight;
+  // One stream is checked, picked by a free constant, so the balance shown
+  // for it holds for every stream.
+  logic [INDEX_W-1:0] watch_stream_q;  // no reset and never written
+  logic [FBITS_W-1:0] expected_inflight;
+  logic [FBITS_W-1:0] design_inflight;
 
-    always_comb begin
-      expected_inflight = '0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
-          if (balance_live_q[port][entry] && balance_filled_q[port][entry] &&
-              balance_current_q[port][entry] && !shadow_expired_q[port][entry] &&
-              !slot_timed_out[port][entry] &&
-              record_table_q[port][entry].served &&
-              record_table_q[port][entry].stream == STREAM_W'(stream)) begin
-            expected_inflight += FBITS_W'(record_table_q[port][entry].alloc);
-          end
+  always_ff @(posedge clk) begin
+    watch_stream_q <= watch_stream_q;
+  end
+
+  a_env_watch_stream :
+  assume property (@(posedge clk) 32'(watch_stream_q) < NUM_STREAMS);
+
+  always_comb begin
+    expected_inflight = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        if (balance_live_q[port][entry] && balance_filled_q[port][entry] &&
+            balance_current_q[port][entry] && !shadow_expired_q[port][entry] &&
+            !slot_timed_out[port][entry] && record_table_q[port][entry].served &&
+            record_table_q[port][entry].stream == STREAM_W'(watch_stream_q)) begin
+          expected_inflight += FBITS_W'(record_table_q[port][entry].alloc);
         end
       end
     end
+  end
 
-    assign design_inflight = u_ledger.stream_alloc_total[stream] -
-        u_ledger.stream_sample[stream].fb_alloc_total;
+  assign design_inflight = u_ledger.stream_alloc_total[watch_stream_q] -
+      u_ledger.stream_sample[watch_stream_q].fb_alloc_total;
 
+  if (CHECK_BALANCE) begin : g_check
     a_inflight_balance :
-    assert property (@(posedge clk) !armed_q || !balance_ready_q[stream] ||
+    assert property (@(posedge clk) !armed_q || !balance_ready_q[watch_stream_q] ||
         design_inflight == expected_inflight);
   end
 
