@@ -85,8 +85,8 @@ Plan review
      - a target at or below xi2 forces the maximum QP, non-physical fits keep
        the previous parameters
      - non-physical fits: the fit unit testbench and the model self-test;
-       target at or below xi2: the block unit testbench and the model
-       self-test, no top-level test yet
+       target at or below xi2: ``target_xi2``, the block unit testbench and
+       the model self-test
    * - a 24-bit quotient divider made the block path 26 stages
      - high
      - normalized 16-bit mantissas, 13-bit quotient, multiply by R

@@ -363,12 +363,8 @@ Not yet checked
 
 * ``accuracy`` does not yet reach the error-ratio target and is listed in
   ``dv/tests/known_issues`` with its figures until it does.
-* Commit is not applied by the block yet, so ``commit_quiet`` and
-  ``commit_load`` are listed as known issues.
-* Whether a frame of the old generation that was closed before a flush still
-  times out, and sets FB_TIMEOUT, is not settled by the specification. The
-  block does and the model does not, so ``isolation`` is listed as a known
-  issue on that bit alone.
+* A flush now ends the timers of the stream's frames (interface
+  specification, "Feedback"), so ``isolation`` passes.
 * ``isolation_collide`` shows the accepted limitation that a coder delaying
   one stream's feedback for another's changes the first stream's QPs.
 * History contents are compared only where the model predicts them.
@@ -376,8 +372,9 @@ Not yet checked
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed
   as a known issue until the specification says how the status can arise.
-* Directed tests of a target at or below xi2, of a full request FIFO on every
-  port and of a request in the cycle of an enable write are still to come.
+* The directed tests of a target at or below xi2 (``target_xi2``), of a full
+  request FIFO on every port (``full_fifos``) and of a request in the cycle of
+  a CTRL write (``ctrl_meetings``) are in the list.
 
 Coverage
 --------
