@@ -251,10 +251,17 @@ written over APB, and it is started by setting ``CTRL.enable``.
   only if ``GUARD_CYCLES`` is set below the refit bound.)
 * Writing ``flush``, or clearing ``enable``, on a STARTING or ACTIVE stream
   makes it FLUSHING and advances its generation. A stream that entered
-  FLUSHING in cycle s becomes DISABLED in cycle s + ``GUARD_CYCLES`` once none
-  of its requests accepted before the flush is still being served and none of
-  its jobs is pending. If ``enable`` is set at that point, the stream becomes
-  STARTING in the same cycle.
+  FLUSHING in cycle s becomes DISABLED in the first cycle t at or after
+  s + ``GUARD_CYCLES`` whose epoch (see Feedback) is at least epoch(s) + 8,
+  once none of its requests accepted before the flush is still being served
+  and none of its jobs is pending. If ``enable`` is set at that point, the
+  stream becomes STARTING in the same cycle.
+
+The epoch condition holds a flush until every ledger entry of the stream's
+older generations is dead, so a live entry of a stream that is not FLUSHING
+is always of its current generation, and the 3-bit generation never aliases
+however often the stream is flushed. With ``GUARD_CYCLES`` at or above 16,384
+the condition never delays a flush.
 
 Requests accepted in the cycle a state change takes effect see the new state.
 Because every transition is timed from the stream's own APB writes, no other
@@ -357,6 +364,30 @@ response, which is the earliest cycle in which that response can be valid on
 the port, so a feedback accepted before then is unknown feedback even when its
 tag and fields are right.
 
+An entry is live from then until it retires or dies. Entries age in epochs of
+2,048 cycles: the epoch of cycle t is ``TIMESTAMP`` bits [31:11] in that
+cycle, taken modulo 16 wherever two epochs are compared. An entry whose
+request was accepted in cycle a dies in the first cycle whose epoch is
+epoch(a) + 8, whatever its request's status and generation. Its life from
+acceptance is therefore 14,337 to 16,384 cycles (``ENTRY_AGE``), well above
+the 12,288 cycles of the specified feedback lag (256 blocks at one request per
+48 cycles) plus the 40-cycle response bound. An entry whose response leaves
+later than its death, because of long response backpressure, is dead from the
+start. Feedback accepted in the cycle of the death or later finds no live
+entry and is unknown feedback, charged to the stream it names. Dying changes
+no counter of the stream: the block stays outstanding in its frame, which
+then completes only through its timeout, which settles it as above. The tag's
+reuse count advances each time an entry index is taken, so feedback that
+comes after its entry died does not match the index's next owner (it can
+match an owner eight takes later only if that owner's stream, frame and block
+are also the same).
+
+A dead entry returns to its port's pool within 384 cycles of its death. At
+the specified load an entry is never held longer than 16,808 cycles after its
+request's acceptance, so a port holds at most 351 entries and its 384 never
+run out, even when a stream loses every feedback. The pools decide only when
+requests issue, never a returned value.
+
 When bits count for frame f of stream s, they are added to frame f's committed
 bits and to the stream's buffer fullness, and the block's allocation is
 removed from the stream's in-flight allocations. Feedback of frame f can
@@ -374,9 +405,11 @@ frames, so a frame whose timeout cycle comes after the flush takes effect
 never times out and sets no error. ``FB_TIMEOUT`` must be below
 ``GUARD_CYCLES``.
 
-A feedback that never comes keeps its entry until reset. Each port has 384
-entries, enough for 256 outstanding blocks at the specified load plus those in
-flight.
+Each port has 384 entries, enough for 256 outstanding blocks at the
+specified load plus those in flight and those of a stream whose feedback is
+lost. ``FB_TIMEOUT`` can be set above or below ``ENTRY_AGE``. In either case a
+block's bits count only when its feedback is accepted while its entry is live
+and before its frame's timeout.
 
 Buffer
 ~~~~~~
@@ -1174,6 +1207,10 @@ Where transfers meet
      - impossible, an entry lives in one port's pool
    * - feedback and the frame's timeout in one cycle
      - the feedback does not count
+   * - feedback and its entry's death in one cycle
+     - unknown feedback, the entry is dead
+   * - flush and the last feedback of an older generation
+     - the flush still waits for the epoch, whether the entry retired or died
    * - frame end and feedback of one stream in one cycle
      - drain first, then the feedback's bits
    * - requests on several ports in one cycle
