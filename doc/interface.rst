@@ -534,6 +534,9 @@ prepares frames 0 and 1. Let l be the level of the record's frame.
 * The model parameters are the level's current ones: the defaults
   ``DEF_SIGMA``, ``DEF_XI2`` and ``DEF_LOG2_XI1`` of the level, written when
   the stream starts, until the level's first completed fit (see Model fit).
+  The record's ``log2_xi1`` is the level's value plus the stream's offset
+  ``xoff``, clamped (``lx`` of Budget allocation), and ``sigma`` and ``xi2``
+  are the level's own.
 * ``cprev`` is the average complexity ``floor(SumC / count)`` of the last
   frame of level l whose job has run and which had at least one served block,
   and ``cprev_valid`` says whether there is one. The job of frame f updates
@@ -674,8 +677,9 @@ after the fit, with:
 * ``qp_last``, the new entry's ``qp_avg``.
 
 The record of frame f + 2 takes the parameters of its own level as they are
-after job f. A start writes every level word with the level's defaults and
-every other field zero.
+after job f, with ``log2_xi1`` offset as step 8 of Preparing record r gives.
+A start writes every level word with the level's defaults and every other
+field zero.
 
 Value ranges
 ~~~~~~~~~~~~
@@ -774,9 +778,35 @@ State
    * - ``hgops_begun``
      - 0 to 3
      - HGOPs begun since the start or the last structure change, saturating
+   * - ``xoff``
+     - s3.12
+     - offset of log2 xi1 that the newest history entry asks for, shared by
+       all levels
 
 The start sets every field to 0 and the anchor to frame 0. The magnitudes stay
-below 2^45, so the fields never wrap.
+below 2^45, so the fields never wrap. A commit leaves ``xoff`` as it is.
+
+Model offset
+~~~~~~~~~~~~
+
+A level's fit sees only the frames of its own level, which can lie up to G
+frames apart, so its parameters trail a rate model that drifts from frame to
+frame. The offset carries the error of the newest frame to the records of
+every level.
+
+The job of frame f updates ``xoff`` after the fit and before the charge, and
+only when it wrote a history entry. With the level word of the frame's level
+as the fit left it (``sigma``, ``xi2`` and ``log2_xi1``) and the new entry's
+``bits_avg`` (S) and its terms A and B from Entries:
+
+* ``W = ((sigma * A) >> 12) + B`` and ``Z = isqrt(W << 8)``, the entry's
+  regressor for the stored sigma;
+* ``X = S - xi2``;
+* if Z > 0 and X > 0,
+  ``xoff = clamp(LOG2(X) - LOG2(Z) + 8 * 4096 - log2_xi1, -4 * 4096, 4 * 4096)``,
+  which is log2 of the xi1 that makes the level's model meet the new entry,
+  less the level's own;
+* otherwise ``xoff`` keeps its value.
 
 Charge
 ~~~~~~
@@ -848,8 +878,10 @@ Preparing record r
 7. Provisional charge. The next frame is assumed to spend its target:
    ``P = P - T``, ``Rem[l] = Rem[l] - T``, ``left[l] = max(left[l] - 1, 0)``
    and ``Tpend[r mod 2] = T``.
-8. Frame QP. With the per-block target ``TB = floor(16 * T / N)`` (s.4) and
-   the level's ``xi2``, ``log2_xi1`` and ``hist_count``:
+8. Frame QP. With the per-block target ``TB = floor(16 * T / N)`` (s.4),
+   the level's ``xi2`` and ``hist_count``, and the offset slope
+   ``lx = clamp(log2_xi1 + xoff, -2^19, 2^19 - 1)`` from the level's
+   ``log2_xi1``:
 
    * if ``TB <= xi2``, ``frame_qp = qp_max``;
    * else if ``hist_count = 0``, the initial-QP rule below, so only a
@@ -858,7 +890,7 @@ Preparing record r
      two-frame lead);
    * else if NP = 0, ``frame_qp = qp_min``;
    * else, with ``X = TB - xi2``,
-     ``lq = LOG2(NP) - 6*4096 - 2 * (LOG2(X) - 4*4096 - log2_xi1)``,
+     ``lq = LOG2(NP) - 6*4096 - 2 * (LOG2(X) - 4*4096 - lx)``,
      ``q12 = 6 * lq + 4 * 4096`` and
      ``frame_qp = clamp(clamp((q12 + 2048) >> 12, 0, 63), qp_min, qp_max)``,
      which is step 8 of Block QP with the frame's prediction.
@@ -872,8 +904,9 @@ Preparing record r
    above it, clamped to ``[qp_min, qp_max]``. Resolution class 3 uses the
    thresholds of class 2.
 
-The record then takes T, ``frame_qp``, the level's model parameters and
-``cprev`` as Frame records lists.
+The record then takes T, ``frame_qp``, the level's ``sigma`` and ``xi2``,
+``lx`` as its ``log2_xi1``, and ``cprev`` as Frame records lists. Step 4
+uses the level's own ``log2_xi1``, without the offset.
 
 Registers
 ---------
