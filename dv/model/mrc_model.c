@@ -161,6 +161,8 @@ typedef struct {
   int64_t pending_target[2];          // Tpend
   uint32_t hgops_begun;
   uint64_t anchor;
+  int64_t xoff;                       // s3.12
+  double twin_xoff;                   // log2 of the twin's xi1 factor
 } budget_state;
 
 typedef struct {
@@ -578,6 +580,19 @@ static void twin_fit(level_state* lv) {
   lv->twin_xi2 = xi2;
 }
 
+// The twin's offset is the same correction in double precision: the factor
+// on xi1 that makes the level's real-valued model meet the newest entry.
+static void twin_model_offset(stream_state* s, const level_state* lv) {
+  twin_point points[HISTORY_DEPTH];
+  int count = twin_points(lv, points);
+  if (count == 0) return;
+  const twin_point* p = &points[count - 1];
+  double z = sqrt((lv->twin_sigma * p->sqrt_vod + p->sqrt_mad) / p->q);
+  double x = p->bits - lv->twin_xi2;
+  if (!(z > 0) || !(x > 0) || !(lv->twin_xi1 > 0)) return;
+  s->budget.twin_xoff = fmin(fmax(log2(x / (z * lv->twin_xi1)), -4.0), 4.0);
+}
+
 // FRAME RECORDS
 static uint32_t initial_frame_qp(const stream_config* cfg, uint32_t level) {
   const global_regs* regs = &model.regs;
@@ -595,6 +610,7 @@ static void prepare_record(stream_state* s, uint64_t record, long long cycle);
 static void fit_level(stream_state* s, level_state* lv, const ledger_frame* lf,
                       long long cycle);
 static void alloc_charge(stream_state* s, uint64_t frame, int64_t bits);
+static void alloc_model_offset(stream_state* s, const level_state* lv);
 
 static void write_history(stream_state* s, ledger_frame* lf, int64_t bits, int timed_out) {
   if (lf->count == 0) return;
@@ -831,6 +847,8 @@ static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long c
     lv->cprev_valid = 1;
     fit_level(s, lv, lf, cycle);
     twin_fit(lv);
+    alloc_model_offset(s, lv);
+    twin_model_offset(s, lv);
   }
   alloc_charge(s, lf->frame, bits);
   prepare_record(s, lf->frame + 2, cycle);
@@ -1236,6 +1254,23 @@ static uint32_t frames_of_level(uint32_t gop_log2, uint32_t level) {
   return level <= gop_log2 ? 1u << (level - 1) : 0;
 }
 
+// The newest entry's regressor is taken with the sigma that the fit stored.
+static void alloc_model_offset(stream_state* s, const level_state* lv) {
+  fit_entry entries[HISTORY_DEPTH];
+  int n = fit_entries(lv, entries);
+  if (n == 0) return;
+  int64_t z = fit_regressor(&entries[n - 1], lv->sigma);
+  int64_t x = entries[n - 1].s - lv->xi2;
+  if (z <= 0 || x <= 0) return;
+  s->budget.xoff = clamp64(log2_fixed((uint64_t)x) - log2_fixed((uint64_t)z) + 8 * 4096 -
+                               lv->log2_xi1,
+                           -4 * 4096, 4 * 4096);
+}
+
+static int64_t offset_log2_xi1(const budget_state* b, const level_state* lv) {
+  return clamp64(lv->log2_xi1 + b->xoff, -(1LL << 19), (1LL << 19) - 1);
+}
+
 static void alloc_charge(stream_state* s, uint64_t frame, int64_t bits) {
   budget_state* b = &s->budget;
   int64_t spent = (int64_t)(int32_t)(uint32_t)bits;
@@ -1333,7 +1368,7 @@ static uint32_t alloc_step8_frame_qp(const stream_state* s, const level_state* l
   if (numerator == 0) return cfg->qp_min;
   int64_t x = per_block - lv->xi2;
   int64_t lq = log2_fixed((uint64_t)numerator) - 6 * 4096 -
-               2 * (log2_fixed((uint64_t)x) - 4 * 4096 - lv->log2_xi1);
+               2 * (log2_fixed((uint64_t)x) - 4 * 4096 - offset_log2_xi1(&s->budget, lv));
   int64_t q12 = 6 * lq + 4 * 4096;
   int64_t qp = clamp64(shift_right_floor(q12 + 2048, 12), 0, 63);
   return (uint32_t)clamp64(qp, cfg->qp_min, cfg->qp_max);
@@ -1368,12 +1403,12 @@ static void prepare_record(stream_state* s, uint64_t record, long long cycle) {
   rec->qp_max = s->cfg.qp_max;
   rec->sigma = lv->sigma;
   rec->xi2 = lv->xi2;
-  rec->log2_xi1 = lv->log2_xi1;
+  rec->log2_xi1 = offset_log2_xi1(b, lv);
   rec->cprev_valid = lv->cprev_valid;
   rec->cprev = lv->cprev;
   rec->cprev_real = lv->cprev_real;
   rec->twin_sigma = lv->twin_sigma;
-  rec->twin_xi1 = lv->twin_xi1;
+  rec->twin_xi1 = lv->twin_xi1 * pow(2.0, b->twin_xoff);
   rec->twin_xi2 = lv->twin_xi2;
   rec->buf_high = reading_signed_word(s->cfg.buf_high);
   rec->buf_low = reading_signed_word(s->cfg.buf_low);

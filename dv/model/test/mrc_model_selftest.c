@@ -601,6 +601,8 @@ static void test_allocation(void) {
     lv->vod_pred = 1024;
     lv->qp_last = 448;
     lv->fits = 1;
+    lv->history_count = 1;
+    s->budget.xoff = 0;
     s->cfg.blocks = 100;
     s->cfg.qp_min = 10;
     s->cfg.qp_max = 45;
@@ -613,6 +615,41 @@ static void test_allocation(void) {
     expect("frame QP above xi2", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 51 - 6);
     lv->xi2 = 0;
     expect("frame QP with a zero numerator", alloc_step8_frame_qp(s, lv, 1, 12000, 0), 10);
+  }
+
+  // Model offset. One entry at QP 4 (Q = 1) with MAD and VOD of 1.0 gives
+  // A = B = 65536 and, at sigma 1.0, Z = isqrt(131072 << 8) = 5792. With 200
+  // bits per block, LOG2(3200) = 47693 and LOG2(5792) = 51199, so
+  // xoff = 47693 - 51199 + 32768 - 28672 = 590, log2(200 / sqrt(2)) - 7 in
+  // s.12. The frame QP case above then moves from lq = 15446 to 16626, QP 28.
+  {
+    stream_state* s = &model.streams[3];
+    level_state* lv = &s->levels[0];
+    memset(lv, 0, sizeof(*lv));
+    memset(&s->budget, 0, sizeof(s->budget));
+    lv->sigma = 4096;
+    lv->log2_xi1 = 0x7000;
+    lv->history[0].bits_avg = 3200;
+    lv->history[0].qp_avg = 64;
+    lv->history[0].mad_avg = 16;
+    lv->history[0].vod_avg = 16;
+    lv->history_count = 1;
+    lv->history_next = 1;
+    alloc_model_offset(s, lv);
+    expect("model offset", s->budget.xoff, 590);
+    lv->xi2 = 3200;
+    alloc_model_offset(s, lv);
+    expect("model offset kept when S <= xi2", s->budget.xoff, 590);
+    lv->xi2 = 0;
+    lv->mad_pred = 256;
+    lv->vod_pred = 1024;
+    s->cfg.blocks = 100;
+    s->cfg.qp_min = 10;
+    s->cfg.qp_max = 45;
+    expect("frame QP with the offset", alloc_step8_frame_qp(s, lv, 1, 12000, 768), 28);
+    s->budget.xoff = -4 * 4096;
+    lv->log2_xi1 = -(1 << 19) + 100;
+    expect("offset slope at its clamp", offset_log2_xi1(&s->budget, lv), -(1 << 19));
   }
 
   // A stream of G = 4, two HGOPs per period, 1,000 bits per frame and N = 10
