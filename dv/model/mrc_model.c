@@ -110,6 +110,7 @@ typedef struct {
   uint32_t blocks, frame_qp, qp_min, qp_max;
   uint32_t sigma;
   int64_t xi2, log2_xi1;
+  int64_t xoff;                       // offset inside log2_xi1, for the accuracy log
   int cprev_valid;
   uint64_t cprev;
   double cprev_real;
@@ -1404,6 +1405,7 @@ static void prepare_record(stream_state* s, uint64_t record, long long cycle) {
   rec->sigma = lv->sigma;
   rec->xi2 = lv->xi2;
   rec->log2_xi1 = offset_log2_xi1(b, lv);
+  rec->xoff = b->xoff;
   rec->cprev_valid = lv->cprev_valid;
   rec->cprev = lv->cprev;
   rec->cprev_real = lv->cprev_real;
@@ -1982,6 +1984,24 @@ int mrcm_frame_target(int stream, int frame, long long* target) {
     }
   }
   return 0;
+}
+
+int mrcm_frame_record(int stream, int frame, int* level, long long* target, int* frame_qp,
+                      int* sigma, int* xi2, int* log2_xi1, int* xoff) {
+  *level = *frame_qp = *sigma = *xi2 = *log2_xi1 = *xoff = 0;
+  if (!mrcm_frame_target(stream, frame, target)) return 0;
+  const stream_state* s = &model.streams[stream];
+  for (int i = 0; i < RECORD_SLOTS; i++) {
+    const frame_record* rec = &s->records[i];
+    if (!rec->valid || (rec->frame & 0xFFFF) != ((uint32_t)frame & 0xFFFF)) continue;
+    *level = (int)rec->level;
+    *frame_qp = (int)rec->frame_qp;
+    *sigma = (int)rec->sigma;
+    *xi2 = (int)rec->xi2;
+    *log2_xi1 = (int)rec->log2_xi1;
+    *xoff = (int)rec->xoff;
+  }
+  return 1;
 }
 
 int mrcm_protocol_faults(void) { return model.faults; }

@@ -33,6 +33,8 @@ int mrcm_irq(long long cycle);
 void mrcm_dump_stream(int stream);
 int mrcm_twin_qp(int id);
 int mrcm_frame_target(int stream, int frame, long long* target);
+int mrcm_frame_record(int stream, int frame, int* level, long long* target, int* frame_qp,
+                      int* sigma, int* xi2, int* log2_xi1, int* xoff);
 int mrcm_protocol_faults(void);
 
 // Values that the model cannot predict in a given cycle.
