@@ -17,3 +17,7 @@ import "DPI-C" function int mrcm_irq(input longint cycle);
 import "DPI-C" function int mrcm_twin_qp(input int id);
 import "DPI-C" function int mrcm_frame_target(input int stream, input int frame,
                                               output longint target);
+import "DPI-C" function int mrcm_frame_record(input int stream, input int frame, output int level,
+                                              output longint target, output int frame_qp,
+                                              output int sigma, output int xi2,
+                                              output int log2_xi1, output int xoff);

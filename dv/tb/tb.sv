@@ -179,6 +179,21 @@ module tb;
   longint twin_outside;
   longint twin_unknown;
   longint frame_bits[NUM_STREAMS][int];  // plant bits fed back, by stream and frame
+
+  // FRAME RECORDS SEEN BY THE MODEL
+  typedef struct {
+    int level;
+    longint target;
+    int frame_qp;
+    int sigma;
+    int xi2;
+    int log2_xi1;
+    int xoff;
+  } frame_record_t;
+  bit record_capture;
+  frame_record_t frame_records[NUM_STREAMS][int];
+  longint frame_qp_sum[NUM_STREAMS][int];  // served block QPs, by stream and frame
+  int frame_qp_count[NUM_STREAMS][int];
   bit latency_check = 1'b0;
   int latency_limit = 40;
   int latency_min[NUM_PORTS];
@@ -242,6 +257,7 @@ module tb;
       "reset_quiet": test_reset_quiet();
       "error_table": test_error_table();
       "no_record": test_no_record();
+      "identical_q": test_identical_q();
       "regs_header": test_regs_header();
       "meetings": test_meetings();
       "buffer_clamp": test_buffer_clamp();

@@ -56,6 +56,20 @@ function automatic void compare_twin(block_item item);
   if (item.rsp_qp - twin > 1 || twin - item.rsp_qp > 1) twin_outside++;
 endfunction
 
+// FRAME RECORDS
+// The model keeps a record only until two frames after its frame, so it is read at the
+// frame's first served request.
+function automatic void capture_record(int s, int frame);
+  frame_record_t record;
+  if (frame_records[s].exists(frame)) return;
+  if (!mrcm_frame_record(s, frame, record.level, record.target, record.frame_qp, record.sigma,
+                         record.xi2, record.log2_xi1, record.xoff)) begin
+    note_mismatch($sformatf("stream %0d frame %0d: the model holds no record", s, frame));
+    return;
+  end
+  frame_records[s][frame] = record;
+endfunction
+
 // OBSERVE: FRAME END
 function automatic void observe_frame_end(longint ended);
   bit [63:0] mask;
@@ -93,6 +107,7 @@ function automatic void observe_request(int p, longint ended);
                          item.p0, qp, status);
   item.exp_qp = qp;
   item.exp_status = status;
+  if (record_capture && status <= STATUS_CLAMPED) capture_record(item.stream, item.frame);
   item.accept_cycle = ended;
   item.fb_due = ended + port_fb_offset[p];
   foreach (feedback_rules[k]) begin
@@ -205,6 +220,10 @@ function automatic void observe_response(int p, longint ended);
   if (twin_check && item.exp_status <= STATUS_CLAMPED) compare_twin(item);
   stream_outstanding[item.stream]--;
   status_seen[item.exp_status & 7]++;
+  if (record_capture && item.exp_status <= STATUS_CLAMPED) begin
+    frame_qp_sum[item.stream][item.frame] += item.rsp_qp;
+    frame_qp_count[item.stream][item.frame]++;
+  end
   qp_log[item.stream].push_back({16'(item.frame), 18'(item.block), 6'(rsp.qp), 3'(rsp.status)});
   responses_checked++;
 

@@ -58,3 +58,4 @@ endclass
 localparam int PATTERN_NATURAL = 0;
 localparam int PATTERN_LETTERBOX = 1;
 localparam int PATTERN_FADE = 2;
+localparam int PATTERN_STILL = 3;  // every frame has the same statistics

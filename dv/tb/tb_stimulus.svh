@@ -32,10 +32,12 @@ function automatic void make_stats(input int stream, input int frame, input int 
   real vod_real;
   int rows;
   int row;
+  int still;
 
+  still = stream_pattern[stream] == PATTERN_STILL;
   texture = 2.0 + 10.0 * draw(stream, 0, 0, 11);
-  drift = 1.0 + 0.25 * $sin(0.7 * frame + stream);
-  spread = 0.5 + draw(stream, frame, block, 12);
+  drift = still ? 1.0 : 1.0 + 0.25 * $sin(0.7 * frame + stream);
+  spread = 0.5 + draw(stream, still ? 0 : frame, block, 12);
   mad_real = texture * drift * spread;
 
   case (stream_pattern[stream])
@@ -52,7 +54,7 @@ function automatic void make_stats(input int stream, input int frame, input int 
     default: ;
   endcase
 
-  vod_real = mad_real * mad_real * (1.0 + 0.6 * draw(stream, frame, block, 13));
+  vod_real = mad_real * mad_real * (1.0 + 0.6 * draw(stream, still ? 0 : frame, block, 13));
   mad = clamp_int(mad_real * 16.0, 16'hFFFF);
   vod = clamp_int(vod_real * 16.0, 24'hFFFFFF);
   p0 = clamp_int(255.0 * $exp(-mad_real / 6.0), 255);

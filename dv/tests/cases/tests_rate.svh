@@ -185,66 +185,119 @@ task automatic test_commit_load();
 endtask
 
 // ACCURACY
-// One stream each at G = 4, 8 and 16 with one HGOP per intra period, against the drifting plant
-// with 15% noise per block. The error ratio of an intra period is the difference between the
-// bits fed back for its frames and BITS_PER_FRAME times its frame count, over the latter.
+// One stream each at G = 4, 8 and 16 with intra periods of 32 frames of 99 blocks, against the
+// drifting plant with 15% noise per block. The error ratio of an intra period is the sum over
+// its frames of |T - S| over the sum of T, with T the target of the frame's record and S the
+// bits fed back for the frame. The bitrate deviation is |sum of S - BITS_PER_FRAME * 32| over
+// BITS_PER_FRAME * 32.
 localparam real ACCURACY_RATIO = 0.08;
 localparam real ACCURACY_PERIODS = 0.90;
 localparam real ACCURACY_TWIN = 0.99;
+localparam int ACCURACY_BLOCKS = 99;
+localparam int ACCURACY_PERIOD = 32;
+
+function automatic void show_period(int s, int first);
+  frame_record_t record;
+  real mean_qp;
+  $display("  frame level  target    bits frame_qp mean_qp  sigma      xi1     xi2");
+  for (int f = first; f < first + ACCURACY_PERIOD; f++) begin
+    if (!frame_records[s].exists(f)) begin
+      $display("  %5d  no record", f);
+      continue;
+    end
+    record = frame_records[s][f];
+    mean_qp = frame_qp_count[s].exists(f) ? real'(frame_qp_sum[s][f]) / frame_qp_count[s][f] : 0.0;
+    $display("  %5d %5d %7d %7d %8d %7.2f %6.3f %8.2f %7.2f", f, record.level, record.target,
+             frame_bits[s].exists(f) ? frame_bits[s][f] : 0, record.frame_qp, mean_qp,
+             real'(record.sigma) / 4096.0, $pow(2.0, real'(record.log2_xi1) / 4096.0),
+             real'(record.xi2) / 16.0);
+  end
+endfunction
 
 task automatic test_accuracy();
   int periods;
   int frames;
-  int period_frames;
   int rate;
-  int total;
   int passing;
-  longint actual;
-  real target;
+  int total;
+  int total_passing;
+  longint spent;
+  longint target_sum;
+  longint error_sum;
+  bit complete;
   real ratio;
+  real deviation;
   real twin_share;
 
-  periods = 4;
+  periods = 10;
   void'($value$plusargs("periods=%d", periods));
-  frames = 16 * periods;
+  frames = ACCURACY_PERIOD * periods;
   reset_block();
   set_guard(2000);
   set_fb_timeout(1800);
-  for (int s = 0; s < 3; s++) config_stream(s, s, 32, default_rate(s, 32), 2 + s, 0, 10, 51, 2, 1);
+  for (int s = 0; s < 3; s++) begin
+    config_stream(s, s, ACCURACY_BLOCKS, default_rate(s, ACCURACY_BLOCKS), 2 + s, 0, 10, 51, 2,
+                  ACCURACY_PERIOD >> (2 + s));
+  end
   for (int s = 0; s < 3; s++) start_stream(s);
   wait_active(0, 3);
+  watchdog_edges = total_edges + longint'(frames) * ACCURACY_BLOCKS * 60 + 100000;
   twin_check = 1'b1;
+  record_capture = 1'b1;
   run_traffic(0, 3, frames, FE_FREE);
   wait_quiet();
   check_registers(0, 3);
 
   total = 0;
-  passing = 0;
+  total_passing = 0;
   for (int s = 0; s < 3; s++) begin
-    period_frames = 1 << (2 + s);
-    rate = default_rate(s, 32);
-    for (int k = 0; k < frames / period_frames; k++) begin
-      actual = 0;
-      for (int f = k * period_frames; f < (k + 1) * period_frames; f++) begin
-        if (frame_bits[s].exists(f)) actual += frame_bits[s][f];
+    rate = default_rate(s, ACCURACY_BLOCKS);
+    passing = 0;
+    for (int k = 0; k < periods; k++) begin
+      spent = 0;
+      target_sum = 0;
+      error_sum = 0;
+      complete = 1'b1;
+      for (int f = k * ACCURACY_PERIOD; f < (k + 1) * ACCURACY_PERIOD; f++) begin
+        if (!frame_records[s].exists(f) || !frame_bits[s].exists(f)) begin
+          complete = 1'b0;
+          continue;
+        end
+        spent += frame_bits[s][f];
+        target_sum += frame_records[s][f].target;
+        error_sum += frame_bits[s][f] > frame_records[s][f].target ?
+            frame_bits[s][f] - frame_records[s][f].target :
+            frame_records[s][f].target - frame_bits[s][f];
       end
-      target = real'(rate) * period_frames;
-      ratio = (real'(actual) - target) / target;
-      if (ratio < 0.0) ratio = -ratio;
-      total++;
-      if (ratio <= ACCURACY_RATIO) passing++;
-      else $display("intra period %0d of stream %0d (G = %0d) missed: ratio %0.3f", k, s,
-                    period_frames, ratio);
+      ratio = target_sum > 0 ? real'(error_sum) / real'(target_sum) : 1.0;
+      deviation = real'(spent) / (real'(rate) * ACCURACY_PERIOD) - 1.0;
+      if (deviation < 0.0) deviation = -deviation;
+      $display("G = %0d intra period %0d: error ratio %0.3f, bitrate deviation %0.3f", 4 << s, k,
+               ratio, deviation);
+      if (!complete) begin
+        note_mismatch($sformatf("stream %0d intra period %0d lacks a record or the bits of a frame",
+                                s, k));
+      end else if (ratio <= ACCURACY_RATIO) begin
+        passing++;
+        continue;
+      end
+      $display("intra period %0d of stream %0d (G = %0d) missed:", k, s, 4 << s);
+      show_period(s, k * ACCURACY_PERIOD);
     end
+    $display("accuracy at G = %0d: %0d of %0d intra periods within %0.2f", 4 << s, passing,
+             periods, ACCURACY_RATIO);
+    if (real'(passing) < ACCURACY_PERIODS * periods) begin
+      note_mismatch($sformatf("G = %0d: %0d of %0d intra periods within the error ratio, the specification asks 90%%",
+                              4 << s, passing, periods));
+    end
+    total += periods;
+    total_passing += passing;
   end
+
   twin_share = twin_compared == 0 ? 0.0 : 1.0 - real'(twin_outside) / real'(twin_compared);
   $display("accuracy: %0d of %0d intra periods within %0.2f (%0.1f%%), twin QP within 1 on %0.2f%% of %0d blocks",
-           passing, total, ACCURACY_RATIO, 100.0 * passing / total, 100.0 * twin_share,
-           twin_compared);
-  if (real'(passing) < ACCURACY_PERIODS * total) begin
-    note_mismatch($sformatf("%0d of %0d intra periods within the error ratio, the specification asks 90%%",
-                            passing, total));
-  end
+           total_passing, total, ACCURACY_RATIO, 100.0 * total_passing / total,
+           100.0 * twin_share, twin_compared);
   if (twin_compared == 0 || twin_share < ACCURACY_TWIN) begin
     note_mismatch($sformatf("twin QP within 1 on %0.2f%% of blocks, the specification asks 99%%",
                             100.0 * twin_share));
@@ -279,4 +332,77 @@ task automatic test_no_record();
   $display("responses with status NO_RECORD: %0d", status_seen[STATUS_NO_RECORD]);
   if (status_seen[STATUS_NO_RECORD] == 0) note_mismatch("no request was answered NO_RECORD");
   check_registers(0, 1);
+endtask
+
+// IDENTICAL Q VALUES
+// A stream of G = 1 with still statistics is held at QP 30 by qp_min = qp_max for 20 frames, more
+// than the 16 entries of its level's history, and a commit then opens the limits to 10 and 51
+// from record 20 on. While every entry has the same Q and statistics the fit is singular, so the
+// records up to 21 keep the default sigma, xi2 and log2 xi1 (the last less the offset). After the
+// release the QPs move and the fit resumes. Every QP is checked against the model as in every
+// test.
+task automatic test_identical_q();
+  localparam int BLOCKS = 8;
+  localparam int HOLD = 20;
+  localparam int FRAMES = 40;
+  localparam int HELD_QP = 30;
+  frame_record_t record;
+  logic [15:0] frame;
+  logic [5:0] qp;
+  int held_off;
+  int released;
+  int kept;
+  int refitted;
+
+  reset_block();
+  set_guard(2000);
+  set_fb_timeout(1500);
+  stream_pattern[0] = PATTERN_STILL;
+  config_stream(0, 0, BLOCKS, default_rate(0, BLOCKS), 0, 0, HELD_QP, HELD_QP, 2, 4);
+  start_stream(0);
+  wait_active(0, 1);
+  for (int s = 0; s < NUM_STREAMS; s++) qp_log[s].delete();
+  record_capture = 1'b1;
+  start_traffic(0, 1, FRAMES, FE_FREE);
+
+  // the commit is carried by the frame end of frame HOLD - 2 and applies at record HOLD
+  while (stream_frame[0] != HOLD - 2) @(negedge clk);
+  apb_write(stream_reg(0, OFFSET_CFG0), (10 << 8) | (51 << 16) | (2 << 24));
+  apb_write(stream_reg(0, OFFSET_CTRL), CTRL_ENABLE | CTRL_COMMIT);
+  while (!traffic_done()) @(negedge clk);
+  fe_mode = FE_OFF;
+  wait_quiet();
+  check_registers(0, 1);
+
+  held_off = 0;
+  released = 0;
+  foreach (qp_log[0][k]) begin
+    frame = qp_log[0][k][42:27];
+    qp = qp_log[0][k][8:3];
+    if (frame < HOLD && qp != HELD_QP) held_off++;
+    if (frame >= HOLD && qp != HELD_QP) released++;
+  end
+  if (held_off > 0) note_mismatch($sformatf("%0d QPs of the held frames differ from %0d", held_off,
+                                            HELD_QP));
+  if (released == 0) note_mismatch("no QP moved after the release");
+
+  kept = 0;
+  refitted = 0;
+  for (int f = 2; f < FRAMES; f++) begin
+    if (!frame_records[0].exists(f)) begin
+      note_mismatch($sformatf("frame %0d: no record seen", f));
+      continue;
+    end
+    record = frame_records[0][f];
+    if (record.sigma == 'h1000 && record.xi2 == 0 && record.log2_xi1 - record.xoff == 'h7000) begin
+      if (f <= HOLD + 1) kept++;
+    end else if (f <= HOLD + 1) begin
+      note_mismatch($sformatf("record %0d left the defaults while the history was singular", f));
+    end else begin
+      refitted++;
+    end
+  end
+  $display("identical Q: %0d records kept the defaults while held, %0d records after the release carry a fit, %0d QPs moved",
+           kept, refitted, released);
+  if (refitted == 0) note_mismatch("the fit never resumed after the release");
 endtask
