@@ -226,12 +226,22 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - the same, with the job of the deciding frame end running long after
        the commit
    * - ``accuracy``
-     - one stream each at G = 4, 8 and 16 with one HGOP per intra period, N =
-       32, 64 frames (``+periods=N`` sets the G = 16 periods), the drifting
-       plant with 15% noise
-     - error ratio at most 0.08 in 90% of intra periods, listing the periods
-       that miss, and QP within 1 of the model's real-valued twin on 99% of
-       served blocks
+     - one stream each at G = 4, 8 and 16 with intra periods of 32 frames, N =
+       99 (QCIF), 10 intra periods per stream (``+periods=N`` sets the
+       count), the drifting plant with 15% noise
+     - error ratio at most 0.08 in 90% of intra periods at each G, every
+       period counted, and QP within 1 of the model's real-valued twin on 99%
+       of served blocks. Each period's error ratio and bitrate deviation are
+       printed, and each missed period is listed frame by frame with level,
+       target, bits, frame QP, mean block QP and the record's sigma, xi1 and
+       xi2
+   * - ``identical_q``
+     - one stream at G = 1 with the same statistics in every frame, held at
+       QP 30 by ``qp_min = qp_max`` for 20 frames, then released to 10 to 51
+       by a commit
+     - every held QP is 30, the records prepared from the held history keep
+       the default sigma, xi2 and log2 xi1 (less the offset), QPs move after
+       the release and a later record carries a fit
    * - ``regs_header``
      - right after reset, before any write
      - every address in ``sw/include/mrc_regs.h`` and a set of unlisted ones
@@ -297,9 +307,14 @@ below.
   only while no request is outstanding.
 * A shadow word read before its first write may return X in simulation,
   because the shadow RAM is not reset. Its PSLVERR must still be known.
-* The error ratio of an intra period is the difference between the bits fed
-  back for its frames and ``BITS_PER_FRAME`` times its frame count, divided by
-  the latter, with one HGOP per intra period.
+* The error ratio of an intra period is that of "Efficient Bit Allocation and
+  Rate Control Algorithms for Hierarchical Video Coding", Section VIII-A,
+  equation (58): the sum over its frames of abs(T - S) divided by the sum of
+  T, with T the target of the frame's record, read from the model at the
+  frame's first served request, and S the bits fed back for the frame. The
+  bitrate deviation, printed beside it, is the difference between the bits
+  of the period and ``BITS_PER_FRAME`` times its 32 frames, over the latter.
+  Only the error ratio is judged.
 * Under a random start state the port checker skips the first clock edge. A
   flop whose asynchronous reset starts low sees no edge on it in simulation
   and clears only at that edge, where real flops would already be clear.
@@ -361,8 +376,9 @@ Design review cases
 Not yet checked
 ---------------
 
-* ``accuracy`` does not yet reach the error-ratio target and is listed in
-  ``dv/tests/known_issues`` with its figures until it does.
+* ``accuracy`` does not reach the error-ratio target and is listed in
+  ``dv/tests/known_issues``. ``identical_q`` is listed there too until the RTL
+  carries the model offset of the specification.
 * A flush now ends the timers of the stream's frames (interface
   specification, "Feedback"), so ``isolation`` passes.
 * ``isolation_collide`` shows the accepted limitation that a coder delaying
