@@ -149,3 +149,59 @@ Second review
      - frame ends are at least ``GUARD_CYCLES`` apart and ignored while the
        previous job is pending, and budgets have their own bank
      - ``full_load``, ``refit_bound``, ``error_table``
+
+Ledger aging review
+-------------------
+
+The entry aging and the flush rule that ends generation aliasing were
+reviewed before their RTL, against the requirements and the changed
+specification. The first version aged an entry 8 epochs of 2,048 cycles
+after its request's acceptance and held a flush until the stream's older
+entries were dead. The rows below are what broke it, and the version in the
+specification is the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - a port at one request per 96 cycles with its coder 200 blocks behind
+       gets every feedback after 19,200 cycles, past a 16,384-cycle age, so a
+       healthy stream's bits never count
+     - high
+     - entries age by their port's accepted requests (289 to 320), because
+       the requirements bound the lag in blocks
+     - ``age_edges``, ``lost_feedback``
+   * - a flushed stream with a lost feedback: the flush ends the frame's
+       timer, the frame never closes, and its job would hold up the queue
+     - high
+     - the specification states that a flush drops the stream's queued jobs
+       without waiting for their frames
+     - ``flush_generations``
+   * - streams losing every feedback above the specified load fill the pool,
+       a healthy request waits past its own death and its bits do not count
+     - medium
+     - with aging by requests a port holds at most 320 live entries, so no
+       request waits for an entry at any load
+     - ``lost_feedback``, the ledger checker's free-entry assertion
+   * - feedback delayed past a restart matches a reused index whose 3-bit
+       reuse count has wrapped
+     - medium
+     - a flush marks the stream's entries stale by a flag, not by
+       generation; feedback later than the entry's life is outside the
+       protocol, and the remaining alias every eight takes of an index is
+       stated in the specification
+     - ``flush_generations``
+   * - epochs compared modulo 16 misjudge a request held for 16 epochs
+     - low
+     - gone with aging by requests: a request cannot be overtaken by more
+       than its port's FIFO depth before it issues
+     - by construction, the ledger checker's age assertion
+   * - wording: a dead entry "returned within 384 cycles", the age given as
+       a range and a constant, the flush time in the ``GUARD_CYCLES`` row
+     - low
+     - reworded, the age named once as ``ENTRY_AGE``
+     - none needed

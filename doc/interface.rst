@@ -251,17 +251,13 @@ written over APB, and it is started by setting ``CTRL.enable``.
   only if ``GUARD_CYCLES`` is set below the refit bound.)
 * Writing ``flush``, or clearing ``enable``, on a STARTING or ACTIVE stream
   makes it FLUSHING and advances its generation. A stream that entered
-  FLUSHING in cycle s becomes DISABLED in the first cycle t at or after
-  s + ``GUARD_CYCLES`` whose epoch (see Feedback) is at least epoch(s) + 8,
-  once none of its requests accepted before the flush is still being served
-  and none of its jobs is pending. If ``enable`` is set at that point, the
-  stream becomes STARTING in the same cycle.
-
-The epoch condition holds a flush until every ledger entry of the stream's
-older generations is dead, so a live entry of a stream that is not FLUSHING
-is always of its current generation, and the 3-bit generation never aliases
-however often the stream is flushed. With ``GUARD_CYCLES`` at or above 16,384
-the condition never delays a flush.
+  FLUSHING in cycle s becomes DISABLED in cycle s + ``GUARD_CYCLES`` once none
+  of its requests accepted before the flush is still being served and none of
+  its jobs is pending. If ``enable`` is set at that point, the stream becomes
+  STARTING in the same cycle.
+* A flush drops the stream's queued jobs. A job of an older generation
+  finishes without waiting for its frame and changes no state, so a flushed
+  stream whose feedback was lost never holds up the job queue.
 
 Requests accepted in the cycle a state change takes effect see the new state.
 Because every transition is timed from the stream's own APB writes, no other
@@ -364,29 +360,39 @@ response, which is the earliest cycle in which that response can be valid on
 the port, so a feedback accepted before then is unknown feedback even when its
 tag and fields are right.
 
-An entry is live from then until it retires or dies. Entries age in epochs of
-2,048 cycles: the epoch of cycle t is ``TIMESTAMP`` bits [31:11] in that
-cycle, taken modulo 16 wherever two epochs are compared. An entry whose
-request was accepted in cycle a dies in the first cycle whose epoch is
-epoch(a) + 8, whatever its request's status and generation. Its life from
-acceptance is therefore 14,337 to 16,384 cycles (``ENTRY_AGE``), well above
-the 12,288 cycles of the specified feedback lag (256 blocks at one request per
-48 cycles) plus the 40-cycle response bound. An entry whose response leaves
-later than its death, because of long response backpressure, is dead from the
-start. Feedback accepted in the cycle of the death or later finds no live
-entry and is unknown feedback, charged to the stream it names. Dying changes
-no counter of the stream: the block stays outstanding in its frame, which
-then completes only through its timeout, which settles it as above. The tag's
-reuse count advances each time an entry index is taken, so feedback that
-comes after its entry died does not match the index's next owner (it can
-match an owner eight takes later only if that owner's stream, frame and block
-are also the same).
+Entries age by the requests of their port, because the entropy coder's lag
+is bounded in blocks, not in cycles. Each port numbers the requests it
+accepts from 0 after reset, gated ones included, and request n belongs to
+age group floor(n / 32). The entry of request n dies in the cycle its port
+accepts the first request of group floor(n / 32) + 10, whatever its status
+and generation, unless it has retired before. Its life is therefore 289 to
+320 requests of its port (``ENTRY_AGE``), above the 256 blocks of the
+specified feedback lag at any request rate. An entry that dies before its
+response is produced is never matchable. Feedback accepted in the cycle of the
+death or later finds no live entry and is unknown feedback, charged to the
+stream it names. Dying changes no counter of the stream: the block stays
+outstanding in its frame, and the frame then completes only through its
+timeout, which settles it as below.
 
-A dead entry returns to its port's pool within 384 cycles of its death. At
-the specified load an entry is never held longer than 16,808 cycles after its
-request's acceptance, so a port holds at most 351 entries and its 384 never
-run out, even when a stream loses every feedback. The pools decide only when
-requests issue, never a returned value.
+A port therefore holds at most 320 live entries, and never more than 384
+with those dead entries whose response is still in ``mrc_blk``, so no request
+ever waits for a free entry, at any load and even when a stream loses every
+feedback. A lost feedback is held until its port has accepted 320 more
+requests, so on an idle port it is held until the port is used again.
+
+A flush makes every live entry of the stream stale in the cycle it takes
+effect, on every port, and an entry taken later by a request accepted before
+the flush is stale from the start. Staleness is a flag of the entry, never a
+comparison of generations, so feedback of a flushed generation can never be
+counted for a later one, however often the stream is flushed. Feedback of a
+stale entry retires it and counts nothing, as above.
+
+Feedback later than its entry's life is outside the protocol. It is unknown
+feedback, with one exception that no finite tag can rule out: the tag's reuse
+count advances each time an entry index is taken, so such feedback can match
+the index's owner eight (or a multiple of eight) takes later if that owner
+also has the same stream, frame and block. It is then taken as that block's
+feedback.
 
 When bits count for frame f of stream s, they are added to frame f's committed
 bits and to the stream's buffer fullness, and the block's allocation is
@@ -405,11 +411,8 @@ frames, so a frame whose timeout cycle comes after the flush takes effect
 never times out and sets no error. ``FB_TIMEOUT`` must be below
 ``GUARD_CYCLES``.
 
-Each port has 384 entries, enough for 256 outstanding blocks at the
-specified load plus those in flight and those of a stream whose feedback is
-lost. ``FB_TIMEOUT`` can be set above or below ``ENTRY_AGE``. In either case a
-block's bits count only when its feedback is accepted while its entry is live
-and before its frame's timeout.
+A block's bits count only when its feedback is accepted while its entry is
+live and not stale, and before its frame's timeout.
 
 Buffer
 ~~~~~~
@@ -920,7 +923,7 @@ Global registers
      - ``GUARD_CYCLES``
      - RW
      - 30000
-     - [14:0] frame-end spacing, start and flush time
+     - [14:0] frame-end spacing, and the time a start or flush takes
    * - 0x001C
      - ``FB_TIMEOUT``
      - RW
@@ -1207,10 +1210,10 @@ Where transfers meet
      - impossible, an entry lives in one port's pool
    * - feedback and the frame's timeout in one cycle
      - the feedback does not count
-   * - feedback and its entry's death in one cycle
-     - unknown feedback, the entry is dead
-   * - flush and the last feedback of an older generation
-     - the flush still waits for the epoch, whether the entry retired or died
+   * - feedback and the request that ends its entry's life in one cycle
+     - unknown feedback, the entry is dead (rule 1)
+   * - feedback and a flush of its stream taking effect in one cycle
+     - the entry is stale, the feedback retires it and counts nothing
    * - frame end and feedback of one stream in one cycle
      - drain first, then the feedback's bits
    * - requests on several ports in one cycle

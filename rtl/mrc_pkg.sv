@@ -28,9 +28,9 @@ package mrc_pkg;
   localparam int unsigned BITS_W = 20;  // actual bits of one block
   localparam int unsigned ALLOC_W = 20;  // allocation of one block, saturated
   localparam int unsigned GEN_W = 3;
-  localparam int unsigned EPOCH_LSB = 11;  // an epoch is 2,048 cycles of TIMESTAMP
-  localparam int unsigned EPOCH_W = 4;  // epochs compare modulo 16
-  localparam int unsigned ENTRY_AGE_EPOCHS = 8;  // an entry dies in its acceptance epoch + 8
+  localparam int unsigned AGE_GROUP_LSB = 5;  // a port's requests age in groups of 32
+  localparam int unsigned AGE_GROUP_W = 4;  // groups compare modulo 16
+  localparam int unsigned ENTRY_AGE_GROUPS = 10;  // an entry dies when its group + 10 begins
   localparam int unsigned LEVEL_W = 3;
   localparam int unsigned GOP_LOG2_W = 3;
   localparam int unsigned HGOPS_W = 6;
