@@ -154,11 +154,12 @@ Ledger aging review
 -------------------
 
 The entry aging and the flush rule that ends generation aliasing were
-reviewed before their RTL, against the requirements and the changed
+reviewed twice before their RTL, against the requirements and the changed
 specification. The first version aged an entry 8 epochs of 2,048 cycles
 after its request's acceptance and held a flush until the stream's older
-entries were dead. The rows below are what broke it, and the version in the
-specification is the fix.
+entries were dead. The second aged entries by their port's requests and
+marked a flushed stream's entries stale. The rows below are what broke each
+version, and the specification now carries the fixes.
 
 .. list-table::
    :header-rows: 1
@@ -168,40 +169,80 @@ specification is the fix.
      - severity
      - fix
      - covered by
-   * - a port at one request per 96 cycles with its coder 200 blocks behind
-       gets every feedback after 19,200 cycles, past a 16,384-cycle age, so a
-       healthy stream's bits never count
+   * - first version: a port at one request per 96 cycles with its coder 200
+       blocks behind gets every feedback after 19,200 cycles, past a
+       16,384-cycle age, so a healthy stream's bits never count
      - high
      - entries age by their port's accepted requests (289 to 320), because
        the requirements bound the lag in blocks
      - ``age_edges``, ``lost_feedback``
-   * - a flushed stream with a lost feedback: the flush ends the frame's
-       timer, the frame never closes, and its job would hold up the queue
+   * - second version: the same slow port still loses bits to the frame
+       timeout, which counts cycles, and a flush of another stream on the
+       port stretches the lag
      - high
-     - the specification states that a flush drops the stream's queued jobs
-       without waiting for their frames
+     - the specification bounds the coder's lag at 12,288 cycles as well as
+       256 blocks, since a coder works at its pipeline's rate; this is a
+       reading of the requirements' 256 blocks, stated in Load and latency
+     - ``timeout``, ``timeout_edges``
+   * - first version: a flushed stream with a lost feedback, the flush ends
+       the frame's timer, the frame never closes, and its job holds up the
+       queue
+     - high
+     - a flush drops the stream's queued jobs without waiting for their
+       frames
      - ``flush_generations``
-   * - streams losing every feedback above the specified load fill the pool,
-       a healthy request waits past its own death and its bits do not count
+   * - second version: one stream's lost feedback delays the jobs of all 64
+       streams ending a frame together by ``FB_TIMEOUT``, past another
+       stream's next frame end
+     - high
+     - ``FB_TIMEOUT`` plus 64 job times must be at most ``GUARD_CYCLES``,
+       and the reset value of ``FB_TIMEOUT`` is lowered to 13,000 to meet it
+     - ``lost_feedback``
+   * - first version: streams losing every feedback above the specified load
+       fill the pool, and a healthy request waits past its own death
      - medium
      - with aging by requests a port holds at most 320 live entries, so no
        request waits for an entry at any load
      - ``lost_feedback``, the ledger checker's free-entry assertion
-   * - feedback delayed past a restart matches a reused index whose 3-bit
-       reuse count has wrapped
+   * - first version: feedback delayed past a restart matches a reused index
+       whose 3-bit reuse count has wrapped
      - medium
      - a flush marks the stream's entries stale by a flag, not by
        generation; feedback later than the entry's life is outside the
        protocol, and the remaining alias every eight takes of an index is
        stated in the specification
      - ``flush_generations``
-   * - epochs compared modulo 16 misjudge a request held for 16 epochs
+   * - second version: the match rules still compared generations, so a
+       stale entry of generation 0 matched again in generation 8
+     - medium
+     - the match rules are written with the stale flag alone
+     - ``flush_generations``
+   * - second version: a request issued before the flush whose response is
+       produced after it was covered by no rule
+     - medium
+     - every entry of the stream is stale from the flush on, whenever it was
+       taken
+     - ``flush_generations``
+   * - second version: a restart left the flushed generation's allocations
+       in the in-flight total
+     - medium
+     - a start clears the stream's frame slots, counts and in-flight
+       allocations
+     - ``flush_generations``, ``gating``
+   * - first version: epochs compared modulo 16 misjudge a request held for
+       16 epochs
      - low
-     - gone with aging by requests: a request cannot be overtaken by more
-       than its port's FIFO depth before it issues
-     - by construction, the ledger checker's age assertion
-   * - wording: a dead entry "returned within 384 cycles", the age given as
-       a range and a constant, the flush time in the ``GUARD_CYCLES`` row
+     - gone with aging by requests, because a request cannot be overtaken by
+       more than its port's FIFO depth before it issues
+     - the ledger checker's age assertion
+   * - second version: a flush and a frame's timeout in one cycle, and the
+       registers of a dropped job, were not specified
+     - low
+     - the flush wins, and the stream's context and job registers are not
+       specified from the flush to its restart
+     - ``timeout_edges``
+   * - wording in both versions: the age given as a range and as constants,
+       an unreachable "dies before its response" case
      - low
      - reworded, the age named once as ``ENTRY_AGE``
      - none needed

@@ -343,56 +343,20 @@ Feedback
 ~~~~~~~~
 
 Each response's ledger entry waits for exactly one feedback carrying its tag,
-on the port that gave the response. A feedback transfer is matched as follows:
+on the port that gave the response. An entry is taken when its request is
+issued and is live from then until it retires or dies. It is matchable from
+the cycle after the block produces its response, which is the earliest cycle
+in which that response can be valid on the port. An entry is stale when its
+request was gated, when its stream has been flushed since the request was
+accepted, or when its frame has timed out. A feedback transfer is matched as
+follows:
 
-* if the tag names a live entry of this port, with the same reuse count, and
-  the feedback's stream, frame and block equal the entry's, the entry retires;
-  if the entry is of a served request of the stream's current generation and
-  its frame has not timed out, the bits count;
-* if the tag names a live entry whose request was gated, or whose generation
-  is old, or whose frame has timed out, the entry retires and nothing counts;
+* if the tag names a live, matchable entry of this port with the same reuse
+  count, and the feedback's stream, frame and block equal the entry's, the
+  entry retires, and its bits count unless the entry is stale;
 * anything else is unknown feedback. It is dropped, sets the ``UNKNOWN_FB``
   error bit of the stream the feedback names (if that stream exists), and
   leaves every entry as it was.
-
-An entry becomes matchable in the cycle after the block produces its
-response, which is the earliest cycle in which that response can be valid on
-the port, so a feedback accepted before then is unknown feedback even when its
-tag and fields are right.
-
-Entries age by the requests of their port, because the entropy coder's lag
-is bounded in blocks, not in cycles. Each port numbers the requests it
-accepts from 0 after reset, gated ones included, and request n belongs to
-age group floor(n / 32). The entry of request n dies in the cycle its port
-accepts the first request of group floor(n / 32) + 10, whatever its status
-and generation, unless it has retired before. Its life is therefore 289 to
-320 requests of its port (``ENTRY_AGE``), above the 256 blocks of the
-specified feedback lag at any request rate. An entry that dies before its
-response is produced is never matchable. Feedback accepted in the cycle of the
-death or later finds no live entry and is unknown feedback, charged to the
-stream it names. Dying changes no counter of the stream: the block stays
-outstanding in its frame, and the frame then completes only through its
-timeout, which settles it as below.
-
-A port therefore holds at most 320 live entries, and never more than 384
-with those dead entries whose response is still in ``mrc_blk``, so no request
-ever waits for a free entry, at any load and even when a stream loses every
-feedback. A lost feedback is held until its port has accepted 320 more
-requests, so on an idle port it is held until the port is used again.
-
-A flush makes every live entry of the stream stale in the cycle it takes
-effect, on every port, and an entry taken later by a request accepted before
-the flush is stale from the start. Staleness is a flag of the entry, never a
-comparison of generations, so feedback of a flushed generation can never be
-counted for a later one, however often the stream is flushed. Feedback of a
-stale entry retires it and counts nothing, as above.
-
-Feedback later than its entry's life is outside the protocol. It is unknown
-feedback, with one exception that no finite tag can rule out: the tag's reuse
-count advances each time an entry index is taken, so such feedback can match
-the index's owner eight (or a multiple of eight) takes later if that owner
-also has the same stream, frame and block. It is then taken as that block's
-feedback.
 
 When bits count for frame f of stream s, they are added to frame f's committed
 bits and to the stream's buffer fullness, and the block's allocation is
@@ -402,17 +366,71 @@ arrive after frame f's end, and it still counts for frame f.
 A frame whose blocks have not all been fed back ``FB_TIMEOUT`` cycles after
 its frame end times out in that cycle: feedback accepted in cycle
 t\ :sub:`end` + ``FB_TIMEOUT`` or later no longer counts, the remaining
-entries retire as stale when their feedback comes, their allocations leave the
-in-flight total, the frame's bits are taken as its committed bits plus the
-allocations of the blocks still outstanding, and the stream's ``FB_TIMEOUT``
-error bit is set. For what requests see (rule 2), the timeout acts like a
-feedback accepted in its cycle. A flush ends the timers of the stream's
-frames, so a frame whose timeout cycle comes after the flush takes effect
-never times out and sets no error. ``FB_TIMEOUT`` must be below
-``GUARD_CYCLES``.
+entries are stale, their allocations leave the in-flight total, the frame's
+bits are taken as its committed bits plus the allocations of the blocks still
+outstanding, and the stream's ``FB_TIMEOUT`` error bit is set. For what
+requests see (rule 2), the timeout acts like a feedback accepted in its cycle.
 
-A block's bits count only when its feedback is accepted while its entry is
-live and not stale, and before its frame's timeout.
+Entry age
+~~~~~~~~~
+
+Entries age by the requests of their port, because the entropy coder's lag
+is bounded in blocks. Each port numbers the requests it accepts from 0 after
+reset, gated ones included, and request n belongs to age group
+floor(n / 32). The entry of request n dies in the cycle its port accepts the
+first request of group floor(n / 32) + 10, unless it has retired before,
+whatever its status. Its life (``ENTRY_AGE``) is therefore 289 to 320
+requests of its port, above the 256 blocks of the specified feedback lag.
+Feedback accepted in the cycle of the death or later is unknown feedback,
+charged to the stream it names. Dying changes no counter of the stream: the
+block stays outstanding in its frame, and the frame completes through its
+timeout.
+
+A port therefore holds at most 320 live entries besides those of the few
+requests in ``mrc_blk``, so no request ever waits for a free entry, at any
+load and even when a stream loses every feedback. A lost feedback holds its
+entry until its port has accepted up to 320 more requests, so on an idle port
+it holds it until the port is used again, which costs no other stream
+anything.
+
+Feedback later than its entry's life is outside the protocol. It is unknown
+feedback, with one exception that no finite tag can rule out: the tag's reuse
+count advances each time an entry index is taken, so such feedback can match
+the index's owner eight (or a multiple of eight) takes later if that owner
+also has the same stream, frame and block. It is then taken as that block's
+feedback.
+
+Flush
+~~~~~
+
+From the cycle a flush takes effect, every entry of the stream is stale, on
+every port: those already taken, and those of its requests accepted before
+the flush that are issued later. Staleness is a flag of the entry, never a
+comparison of generations, so feedback of a flushed generation can never be
+counted for a later one, however often the stream is flushed. A flush also
+ends the timers of the stream's frames: a frame whose timeout cycle is the
+cycle the flush takes effect or later never times out and sets no error.
+
+A flush drops the stream's queued jobs. A job of an older generation ends
+without waiting for its frame, so a flushed stream whose feedback was lost
+never holds up the job queue. From the flush until its restart's start work
+is done, the stream's context (the debug window) and its ``JOB_FRAME`` and
+``JOB_TIME`` registers are not specified. A start clears the stream's frame
+slots, committed bits, outstanding counts and in-flight allocations, and sets
+its buffer to ``BUF_INIT``, so nothing of an older generation reaches a
+request of the new one.
+
+Timeout and guard
+~~~~~~~~~~~~~~~~~
+
+Jobs run in frame-end order, so a frame that waits for its timeout delays the
+jobs queued behind it. Every job still finishes before its stream's next
+frame end when ``FB_TIMEOUT`` plus 64 job times (the specification allows 262
+cycles each, 16,768 in all) is at most ``GUARD_CYCLES``. The reset values,
+13,000 and 30,000, meet it, and 13,000 lies above the specified feedback lag
+of 12,288 cycles. A setting that breaks the rule can let one stream's lost
+feedback delay another stream's job past its next frame end, which is then
+ignored.
 
 Buffer
 ~~~~~~
@@ -927,7 +945,7 @@ Global registers
    * - 0x001C
      - ``FB_TIMEOUT``
      - RW
-     - 16000
+     - 13000
      - [14:0] feedback timeout after a frame end
    * - 0x0020
      - ``MAD_MAX``
@@ -1214,6 +1232,8 @@ Where transfers meet
      - unknown feedback, the entry is dead (rule 1)
    * - feedback and a flush of its stream taking effect in one cycle
      - the entry is stale, the feedback retires it and counts nothing
+   * - a frame's timeout and a flush of its stream taking effect in one cycle
+     - the flush wins, the frame does not time out and sets no error
    * - frame end and feedback of one stream in one cycle
      - drain first, then the feedback's bits
    * - requests on several ports in one cycle
@@ -1231,8 +1251,10 @@ Load and latency
 ----------------
 
 The specified load is one request per 48 cycles on each port, one per 12 in
-aggregate, with the entropy coders at most 256 blocks behind their port's
-requests and responses taken without backpressure. At that load every
+aggregate, with responses taken without backpressure. An entropy coder
+returns each feedback at most 256 blocks behind its port's requests and at
+most 12,288 cycles (256 blocks at the full rate) after the response, because
+it codes at its pipeline's rate whatever the port's request rate. At that load every
 response is valid within 40 cycles of its request's acceptance. Requests
 closer together, and above all two of one stream less than 24 cycles apart,
 are served correctly but may wait longer.
