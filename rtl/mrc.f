@@ -27,6 +27,8 @@ rtl/mrc_fit_average.sv
 rtl/mrc_fit_queue.sv
 rtl/mrc_fit.sv
 rtl/mrc_alloc_budget.sv
+rtl/mrc_alloc_commit.sv
+rtl/mrc_alloc_initqp.sv
 rtl/mrc_alloc_qp.sv
 rtl/mrc_alloc.sv
 rtl/mrc_stream_ctl.sv

@@ -41,13 +41,6 @@ module mrc_alloc
     output logic               [STREAM_W-1:0] alloc_regs_commit_done_stream
 );
 
-  localparam int unsigned THRESH_COUNT = 5;
-  localparam int unsigned THRESH_INDEX_W = 3;
-  localparam int unsigned PRODUCT_W = THRESH_W + BLOCK_W;
-  localparam logic [GOP_LOG2_W-1:0] GOP_LOG2_MAX = 3'd4;
-  localparam logic [1:0] LAST_CLASS = 2'd2;
-  localparam logic [QP_W-1:0] QP_LIMIT = QP_W'(QP_MAX_LEGAL);
-
   typedef enum logic [4:0] {
     ALLOC_IDLE,
     ALLOC_SHADOW_REQ,
@@ -90,36 +83,27 @@ module mrc_alloc
   logic [LEVEL_W-1:0] record_level;
   logic [LEVEL_W-1:0] record_level_q;
 
-  mrc_scfg_t shadow_clean;
-  mrc_scfg_t cfg_q;
+  mrc_scfg_t cfg;
   mrc_sstate_t stream_word;
   mrc_level_t level_word_q;
   mrc_budget_lo_t budget_lo_q;
   mrc_budget_hi_t budget_hi_q;
   mrc_budget_lo_t record_lo;
   mrc_budget_hi_t record_hi;
-  mrc_budget_commit_t commit_q;
   mrc_budget_commit_t commit_read;
-  mrc_budget_commit_t commit_shadow;
-  mrc_scfg_t cfg_applied;
-  logic hgop_start;
-  logic period_start;
+  mrc_budget_commit_t commit;
   logic apply_limits;
   logic apply_rate;
   logic commit_arrival;
-  logic commit_write_q;  // word 2 changed in this job
-  logic commit_report_q;  // this job retires an applied commit
-  logic rate_applied_q;
+  logic commit_write;
+  logic commit_report;
+  logic rate_applied;
   mrc_fparam_t record;
   mrc_fsum_t sum_clear;
 
   logic count_start;
-  logic count_busy_q;
-  logic product_valid_q;
-  logic [THRESH_INDEX_W-1:0] thresh_index_q;
-  logic [1:0] thresh_class;
-  logic [PRODUCT_W-1:0] product_q;
-  logic [THRESH_INDEX_W-1:0] thresh_met_q;
+  logic count_busy;
+  logic [QP_W-1:0] init_qp;
 
   logic engine_start;
   logic budget_target_valid;
@@ -157,33 +141,13 @@ module mrc_alloc
   assign data_arrival = (ctx_phase == PHASE_BLK_READ);
   assign stream_word = mrc_sstate_t'(ctx_alloc_rdata[$bits(mrc_sstate_t)-1:0]);
 
-  // SHADOW SANITIZING
-  always_comb begin
-    shadow_clean = regs_alloc_shadow_rdata;
-    if (shadow_clean.blocks == '0) begin
-      shadow_clean.blocks = BLOCK_W'(1);
-    end
-    if (shadow_clean.gop_log2 > GOP_LOG2_MAX) begin
-      shadow_clean.gop_log2 = GOP_LOG2_MAX;
-    end
-    if (shadow_clean.hgops == '0) begin
-      shadow_clean.hgops = HGOPS_W'(1);
-    end
-    if (shadow_clean.qp_max > QP_LIMIT) begin
-      shadow_clean.qp_max = QP_LIMIT;
-    end
-    if (shadow_clean.qp_min > shadow_clean.qp_max) begin
-      shadow_clean.qp_min = shadow_clean.qp_max;
-    end
-  end
-
   // JOB SEQUENCE
   // A start prepares records 0 and 1 from a zero budget state. A frame job
   // charges frame f and prepares record f + 2.
   assign shadow_arrival = regs_alloc_shadow_rvalid &&
                           (state_q == ALLOC_SHADOW_WAIT ||
                            (state_q == ALLOC_SHADOW_REQ && regs_alloc_shadow_ready));
-  assign record_ready = budget_done_q && qp_done_q && !count_busy_q && !product_valid_q;
+  assign record_ready = budget_done_q && qp_done_q && !count_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,16 +226,16 @@ module mrc_alloc
         end
         ALLOC_WRITE_HIGH: begin
           if (slot_next) begin
-            if (commit_write_q) begin
+            if (commit_write) begin
               state_q <= ALLOC_WRITE_COMMIT;
             end else begin
-              state_q <= (is_start || rate_applied_q) ? ALLOC_LEDGER : ALLOC_FINISH;
+              state_q <= (is_start || rate_applied) ? ALLOC_LEDGER : ALLOC_FINISH;
             end
           end
         end
         ALLOC_WRITE_COMMIT: begin
           if (slot_next) begin
-            state_q <= (is_start || rate_applied_q) ? ALLOC_LEDGER : ALLOC_FINISH;
+            state_q <= (is_start || rate_applied) ? ALLOC_LEDGER : ALLOC_FINISH;
           end
         end
         ALLOC_LEDGER: begin
@@ -310,16 +274,6 @@ module mrc_alloc
   // in the block read phase.
   always_ff @(posedge clk) begin
     if (shadow_arrival && is_start) begin
-      cfg_q <= shadow_clean;
-    end else if (data_arrival && read_kind_q == READ_STREAM) begin
-      cfg_q <= stream_word.cfg;
-    end else if (state_q == ALLOC_APPLY) begin
-      cfg_q <= cfg_applied;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (shadow_arrival && is_start) begin
       budget_lo_q <= '0;
       budget_hi_q <= '0;
     end else begin
@@ -337,84 +291,32 @@ module mrc_alloc
     end
   end
 
-  // COMMIT
-  // A job whose frame end carried the commit stores the shadow in word 2. The
-  // groups are applied at step 1 of this and later records, each at the first
-  // record that begins an HGOP or an intra period under the structure they
-  // replace, so both tests use the position counters as read. The job after
-  // the one that applied the last group reports the commit done.
-  always_comb begin
-    commit_shadow                = '0;
-    commit_shadow.valid          = 1'b1;
-    commit_shadow.weight         = shadow_clean.weight;
-    commit_shadow.qp_min         = shadow_clean.qp_min;
-    commit_shadow.qp_max         = shadow_clean.qp_max;
-    commit_shadow.buf_high       = shadow_clean.buf_high;
-    commit_shadow.buf_low        = shadow_clean.buf_low;
-    commit_shadow.buf_step       = shadow_clean.buf_step;
-    commit_shadow.bits_per_frame = shadow_clean.bits_per_frame;
-    commit_shadow.gop_log2       = shadow_clean.gop_log2;
-    commit_shadow.hgops          = shadow_clean.hgops;
-    commit_shadow.blocks         = shadow_clean.blocks;
-    commit_shadow.res_class      = shadow_clean.res_class;
-    commit_shadow.buf_size       = shadow_clean.buf_size;
-  end
-
+  // CONFIGURATION AND COMMIT
   assign commit_arrival = data_arrival && (read_kind_q == READ_COMMIT);
   assign commit_read = mrc_budget_commit_t'(ctx_alloc_rdata[$bits(mrc_budget_commit_t)-1:0]);
-  assign hgop_start = (budget_lo_q.position == '0);
-  assign period_start = hgop_start && (budget_lo_q.hgop == '0);
-  assign apply_limits = commit_q.valid && !commit_q.limits_done && hgop_start;
-  assign apply_rate = commit_q.valid && !commit_q.rate_done && period_start;
 
-  always_comb begin
-    cfg_applied = cfg_q;
-    if (apply_limits) begin
-      cfg_applied.weight   = commit_q.weight;
-      cfg_applied.qp_min   = commit_q.qp_min;
-      cfg_applied.qp_max   = commit_q.qp_max;
-      cfg_applied.buf_high = commit_q.buf_high;
-      cfg_applied.buf_low  = commit_q.buf_low;
-      cfg_applied.buf_step = commit_q.buf_step;
-    end
-    if (apply_rate) begin
-      cfg_applied.bits_per_frame = commit_q.bits_per_frame;
-      cfg_applied.gop_log2       = commit_q.gop_log2;
-      cfg_applied.hgops          = commit_q.hgops;
-      cfg_applied.blocks         = commit_q.blocks;
-      cfg_applied.res_class      = commit_q.res_class;
-      cfg_applied.buf_size       = commit_q.buf_size;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == ALLOC_IDLE && fit_alloc_job_valid) begin
-      commit_write_q  <= (fit_alloc_job.kind == JOB_START);
-      commit_report_q <= 1'b0;
-      rate_applied_q  <= 1'b0;
-      commit_q        <= '0;
-    end else if (commit_arrival) begin
-      commit_q <= commit_read;
-      if (commit_read.valid && commit_read.limits_done && commit_read.rate_done) begin
-        commit_q.valid  <= 1'b0;
-        commit_write_q  <= 1'b1;
-        commit_report_q <= 1'b1;
-      end
-    end else if (shadow_arrival && !is_start) begin
-      commit_q       <= commit_shadow;
-      commit_write_q <= 1'b1;
-    end else if (state_q == ALLOC_APPLY) begin
-      if (apply_limits) begin
-        commit_q.limits_done <= 1'b1;
-        commit_write_q       <= 1'b1;
-      end
-      if (apply_rate) begin
-        commit_q.rate_done <= 1'b1;
-        commit_write_q     <= 1'b1;
-        rate_applied_q     <= 1'b1;
-      end
-    end
-  end
+  mrc_alloc_commit u_commit (
+      .clk          (clk),
+      .job_valid    (state_q == ALLOC_IDLE && fit_alloc_job_valid),
+      .job_start    (fit_alloc_job.kind == JOB_START),
+      .is_start     (is_start),
+      .shadow_valid (shadow_arrival),
+      .shadow_rdata (regs_alloc_shadow_rdata),
+      .stream_valid (data_arrival && read_kind_q == READ_STREAM),
+      .stream_cfg   (stream_word.cfg),
+      .commit_valid (commit_arrival),
+      .commit_rdata (commit_read),
+      .apply        (state_q == ALLOC_APPLY),
+      .position     (budget_lo_q.position),
+      .hgop         (budget_lo_q.hgop),
+      .cfg          (cfg),
+      .commit       (commit),
+      .apply_limits (apply_limits),
+      .apply_rate   (apply_rate),
+      .commit_write (commit_write),
+      .commit_report(commit_report),
+      .rate_applied (rate_applied)
+  );
 
   assign level_arrival = data_arrival && (read_kind_q == READ_LEVEL);
 
@@ -427,7 +329,7 @@ module mrc_alloc
   // The second record of a start goes on from the state the first one left.
   assign record_lo = second_record_q ? budget_done_lo : budget_lo_q;
   assign record_hi = second_record_q ? budget_done_hi : budget_hi_q;
-  assign record_level = level_of_position(cfg_q.gop_log2, record_lo.position);
+  assign record_level = level_of_position(cfg.gop_log2, record_lo.position);
 
   always_ff @(posedge clk) begin
     if (engine_start) begin
@@ -435,44 +337,21 @@ module mrc_alloc
     end
   end
 
-  // INITIAL QP THRESHOLDS
-  // One multiplier walks the five thresholds of the stream's class, and the
-  // compare runs a cycle behind it.
-  assign count_start  = (shadow_arrival && is_start) || (state_q == ALLOC_APPLY);
-  assign thresh_class = (cfg_q.res_class > LAST_CLASS) ? LAST_CLASS : cfg_q.res_class;
+  // INITIAL QP
+  assign count_start = (shadow_arrival && is_start) || (state_q == ALLOC_APPLY);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_busy_q    <= 1'b0;
-      product_valid_q <= 1'b0;
-    end else begin
-      if (count_start) begin
-        count_busy_q <= 1'b1;
-      end else if (count_busy_q && thresh_index_q == THRESH_INDEX_W'(THRESH_COUNT - 1)) begin
-        count_busy_q <= 1'b0;
-      end
-      product_valid_q <= count_busy_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (count_start) begin
-      thresh_index_q <= '0;
-    end else if (count_busy_q) begin
-      thresh_index_q <= thresh_index_q + 1'b1;
-    end
-    if (count_busy_q) begin
-      product_q <= regs_gcfg.initqp_thresh[thresh_class][thresh_index_q] * cfg_q.blocks;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (count_start) begin
-      thresh_met_q <= '0;
-    end else if (product_valid_q && cfg_q.bits_per_frame >= FBITS_W'(product_q)) begin
-      thresh_met_q <= thresh_met_q + 1'b1;
-    end
-  end
+  mrc_alloc_initqp u_initqp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (count_start),
+      .res_class     (cfg.res_class),
+      .blocks        (cfg.blocks),
+      .bits_per_frame(cfg.bits_per_frame),
+      .thresholds    (regs_gcfg.initqp_thresh),
+      .qps           (regs_gcfg.initqp_qp),
+      .busy          (count_busy),
+      .init_qp       (init_qp)
+  );
 
   // BUDGET AND FRAME QP
   // Both start with the level read. The QP side waits for the level word, and
@@ -488,10 +367,10 @@ module mrc_alloc
       .start_parity  (record_frame_q[0]),
       .start_lo      (record_lo),
       .start_hi      (record_hi),
-      .bits_per_frame(cfg_q.bits_per_frame),
-      .gop_log2      (cfg_q.gop_log2),
-      .hgops         (cfg_q.hgops),
-      .weight        (cfg_q.weight),
+      .bits_per_frame(cfg.bits_per_frame),
+      .gop_log2      (cfg.gop_log2),
+      .hgops         (cfg.hgops),
+      .weight        (cfg.weight),
       .sens_valid    (qp_sens_valid),
       .sens          (qp_sens),
       .target_valid  (budget_target_valid),
@@ -508,10 +387,10 @@ module mrc_alloc
       .level_valid (level_arrival),
       .level_word  (level_word_q),
       .level       (record_level_q),
-      .qp_min      (cfg_q.qp_min),
-      .qp_max      (cfg_q.qp_max),
-      .blocks      (cfg_q.blocks),
-      .init_qp     (regs_gcfg.initqp_qp[thresh_met_q]),
+      .qp_min      (cfg.qp_min),
+      .qp_max      (cfg.qp_max),
+      .blocks      (cfg.blocks),
+      .init_qp     (init_qp),
       .sens_valid  (qp_sens_valid),
       .sens        (qp_sens),
       .target_valid(budget_target_valid),
@@ -544,16 +423,16 @@ module mrc_alloc
     record.frame       = record_frame_q;
     record.target      = FBITS_W'(budget_target);
     record.frame_qp    = qp_frame_qp;
-    record.qp_min      = cfg_q.qp_min;
-    record.qp_max      = cfg_q.qp_max;
-    record.blocks      = cfg_q.blocks;
+    record.qp_min      = cfg.qp_min;
+    record.qp_max      = cfg.qp_max;
+    record.blocks      = cfg.blocks;
     record.level       = record_level_q;
     record.model       = level_word_q.model;
     record.cprev_valid = level_word_q.cavg_valid;
     record.cprev       = level_word_q.cavg;
-    record.buf_high    = cfg_q.buf_high;
-    record.buf_low     = cfg_q.buf_low;
-    record.buf_step    = cfg_q.buf_step;
+    record.buf_high    = cfg.buf_high;
+    record.buf_low     = cfg.buf_low;
+    record.buf_step    = cfg.buf_step;
   end
 
   // The frame sum word of a new record is written with zero sums before its
@@ -600,7 +479,7 @@ module mrc_alloc
           alloc_ctx_req_q.write <= 1'b1;
           alloc_ctx_req_q.bank  <= BANK_STREAM;
           alloc_ctx_req_q.addr  <= CTX_ADDR_W'(job_q.stream);
-          alloc_ctx_req_q.wdata <= WORD_W'({1'b1, cfg_q});
+          alloc_ctx_req_q.wdata <= WORD_W'({1'b1, cfg});
         end
         ALLOC_READ_STREAM: begin
           alloc_ctx_req_q.bank <= BANK_STREAM;
@@ -650,7 +529,7 @@ module mrc_alloc
           alloc_ctx_req_q.write <= 1'b1;
           alloc_ctx_req_q.bank  <= BANK_BUDGET;
           alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, WORD_COMMIT});
-          alloc_ctx_req_q.wdata <= WORD_W'(commit_q);
+          alloc_ctx_req_q.wdata <= WORD_W'(commit);
         end
         default: begin
           alloc_ctx_req_q.bank <= BANK_STREAM;
@@ -696,21 +575,21 @@ module mrc_alloc
       alloc_ledger_update_valid_q    <= (state_q == ALLOC_LEDGER) && !is_start;
       alloc_regs_start_done_valid_q  <= (state_q == ALLOC_FINISH) && (job_q.kind == JOB_START);
       alloc_regs_job_done_valid_q    <= (state_q == ALLOC_FINISH) && (job_q.kind == JOB_FRAME);
-      alloc_regs_commit_done_valid_q <= (state_q == ALLOC_FINISH) && commit_report_q;
+      alloc_regs_commit_done_valid_q <= (state_q == ALLOC_FINISH) && commit_report;
       alloc_fit_job_done_valid_q     <= (state_q == ALLOC_FINISH);
     end
   end
 
   assign alloc_ledger_cfg_valid             = alloc_ledger_cfg_valid_q;
   assign alloc_ledger_cfg.stream            = job_q.stream;
-  assign alloc_ledger_cfg.bits_per_frame    = cfg_q.bits_per_frame;
-  assign alloc_ledger_cfg.buf_size          = cfg_q.buf_size;
-  assign alloc_ledger_cfg.buf_init          = cfg_q.buf_init;
+  assign alloc_ledger_cfg.bits_per_frame    = cfg.bits_per_frame;
+  assign alloc_ledger_cfg.buf_size          = cfg.buf_size;
+  assign alloc_ledger_cfg.buf_init          = cfg.buf_init;
 
   assign alloc_ledger_update_valid          = alloc_ledger_update_valid_q;
   assign alloc_ledger_update.stream         = job_q.stream;
-  assign alloc_ledger_update.bits_per_frame = cfg_q.bits_per_frame;
-  assign alloc_ledger_update.buf_size       = cfg_q.buf_size;
+  assign alloc_ledger_update.bits_per_frame = cfg.bits_per_frame;
+  assign alloc_ledger_update.buf_size       = cfg.buf_size;
 
   assign alloc_regs_start_done_valid        = alloc_regs_start_done_valid_q;
   assign alloc_regs_start_done_stream       = job_q.stream;
