@@ -29,6 +29,7 @@ rtl/mrc_fit.sv
 rtl/mrc_alloc_budget.sv
 rtl/mrc_alloc_commit.sv
 rtl/mrc_alloc_initqp.sv
+rtl/mrc_alloc_split.sv
 rtl/mrc_alloc_qp.sv
 rtl/mrc_alloc.sv
 rtl/mrc_stream_ctl.sv

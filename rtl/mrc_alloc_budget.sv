@@ -32,9 +32,6 @@ module mrc_alloc_budget
 );
 
   localparam int unsigned SPAN_W = FBITS_W + HGOPS_W;
-  localparam int unsigned WEIGHT_SUM_W = 12;  // W[l] + ... + W[L], at most 255 * 16
-  localparam int unsigned LEVEL_WEIGHT_W = 11;  // W[l], at most 255 * 8
-  localparam int unsigned SHARE_DIV_W = 58;
   localparam int unsigned UNIFORM_DIV_W = 46;
   localparam int unsigned RATIO_DIV_W = 76;
   localparam int unsigned RATIO_DEN_W = 32;
@@ -69,15 +66,7 @@ module mrc_alloc_budget
     BUDGET_FINISH
   } budget_state_e;
 
-  typedef enum logic [1:0] {
-    SHARE_IDLE,
-    SHARE_MUL,
-    SHARE_SUM,
-    SHARE_DIVIDE
-  } share_state_e;
-
   budget_state_e state_q;
-  share_state_e share_state_q;
 
   // RECORD CONTEXT
   mrc_budget_lo_t lo_q;
@@ -178,129 +167,39 @@ module mrc_alloc_budget
   end
 
   // HGOP SPLIT
-  // Shares are worked on magnitudes. Every share has the sign of H, and X
-  // shrinks toward zero without changing sign.
-  logic [SHARE_DIV_W-1:0] split_dividend;
-  logic [WEIGHT_SUM_W-1:0] split_divisor;
-  logic split_start;
   logic split_busy;
-  logic [SHARE_DIV_W-1:0] split_quotient;
-  logic [SHARE_DIV_W-BUDGET_W-1:0] split_quotient_high;  // H and every share are below 2^45
-  logic [BUDGET_W-1:0] period_magnitude_q;
-  logic period_negative_q;
-  logic [WEIGHT_SUM_W-1:0] hgops_left_q;  // hgops - h
-  logic [BUDGET_W-1:0] rest_q;  // |X|
-  logic [LEVEL_W-1:0] share_level_q;
-  logic first_share_done_q;
-  logic [2:0][CHUNK_W+LEVEL_WEIGHT_W-1:0] share_partial_q;
-  logic [SHARE_DIV_W-1:0] share_product;
+  logic split_idle;
+  logic first_share_done;
   logic share_write;
-  logic [BUDGET_W-1:0] share_magnitude;
+  logic [LEVEL_W-1:0] share_level;
   logic signed [BUDGET_W-1:0] share_value;
 
-  always_ff @(posedge clk) begin
-    if (state_q == BUDGET_HGOP) begin
-      period_magnitude_q <= lo_q.period[BUDGET_W-1] ? BUDGET_W'(-lo_q.period) :
-                                                      BUDGET_W'(lo_q.period);
-      period_negative_q <= lo_q.period[BUDGET_W-1];
-      hgops_left_q <= WEIGHT_SUM_W'(hgops) - WEIGHT_SUM_W'(lo_q.hgop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (share_state_q == SHARE_MUL) begin
-      for (int chunk = 0; chunk < 3; chunk++) begin
-        share_partial_q[chunk] <= (CHUNK_W + LEVEL_WEIGHT_W)'(
-            (rest_q >> (CHUNK_W * chunk)) & BUDGET_W'({CHUNK_W{1'b1}})) *
-            (CHUNK_W + LEVEL_WEIGHT_W)'(level_weight_q[share_level_q]);
-      end
-    end
-  end
-
-  assign share_product = SHARE_DIV_W'(share_partial_q[0]) +
-                         (SHARE_DIV_W'(share_partial_q[1]) << CHUNK_W) +
-                         (SHARE_DIV_W'(share_partial_q[2]) << (2 * CHUNK_W));
-
-  assign split_start = (state_q == BUDGET_SPLIT_START) || (share_state_q == SHARE_SUM);
-  assign split_dividend = (share_state_q == SHARE_SUM) ? share_product :
-                                                         SHARE_DIV_W'(period_magnitude_q);
-  assign split_divisor = (share_state_q == SHARE_SUM) ? weight_tail_q[share_level_q] : hgops_left_q;
-
-  mrc_div_iter #(
-      .DIVIDEND_W(SHARE_DIV_W),
-      .DIVISOR_W (WEIGHT_SUM_W)
-  ) u_split_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (split_start),
-      .start_dividend(split_dividend),
-      .start_divisor (split_divisor),
-      .busy          (split_busy),
-      .quotient      (split_quotient)
+  mrc_alloc_split u_split (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .record_start(start_valid),
+      .hgop_valid  (state_q == BUDGET_HGOP),
+      .split_start (state_q == BUDGET_SPLIT_START),
+      .split_wait  (state_q == BUDGET_SPLIT),
+      .period      (lo_q.period),
+      .hgop        (lo_q.hgop),
+      .hgops       (hgops),
+      .top_level   (top_level),
+      .level_weight(level_weight_q),
+      .weight_tail (weight_tail_q),
+      .busy        (split_busy),
+      .idle        (split_idle),
+      .first_done  (first_share_done),
+      .share_write (share_write),
+      .share_level (share_level),
+      .share_value (share_value)
   );
-
-  assign split_quotient_high = split_quotient[SHARE_DIV_W-1:BUDGET_W];
-
-  // Level L takes what the lower levels leave, without a divide.
-  assign share_write = (share_state_q == SHARE_MUL && share_level_q == top_level) ||
-                       (share_state_q == SHARE_DIVIDE && !split_busy);
-  assign share_magnitude = (share_state_q == SHARE_MUL) ? rest_q : BUDGET_W'(split_quotient);
-  assign share_value = period_negative_q ? -share_magnitude : share_magnitude;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      share_state_q <= SHARE_IDLE;
-    end else begin
-      case (share_state_q)
-        SHARE_IDLE: begin
-          if (state_q == BUDGET_SPLIT && !split_busy) begin
-            share_state_q <= SHARE_MUL;
-          end
-        end
-        SHARE_MUL: begin
-          if (share_level_q == top_level) begin
-            share_state_q <= SHARE_IDLE;
-          end else begin
-            share_state_q <= SHARE_SUM;
-          end
-        end
-        SHARE_SUM: begin
-          share_state_q <= SHARE_DIVIDE;
-        end
-        SHARE_DIVIDE: begin
-          if (!split_busy) begin
-            share_state_q <= SHARE_MUL;
-          end
-        end
-        default: begin
-          share_state_q <= SHARE_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == BUDGET_SPLIT && !split_busy) begin
-      rest_q        <= BUDGET_W'(split_quotient);
-      share_level_q <= '0;
-    end else if (share_write) begin
-      rest_q        <= rest_q - share_magnitude;
-      share_level_q <= share_level_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_share_done_q <= 1'b0;
-    end else if (start_valid) begin
-      first_share_done_q <= 1'b0;
-    end else if (share_write && share_level_q == '0) begin
-      first_share_done_q <= 1'b1;
-    end
-  end
 
   // FRAME TARGET
   logic signed [BUDGET_W-1:0] record_remaining;
+  logic [LEFT_W-1:0] level_left;
+  logic level_seeded;
+  logic [SENS_W-1:0] level_sens_avg;
   logic [LEFT_W-1:0] frames_left;
   logic signed [DIFF_W-1:0] sens_diff_q;  // J - Javg[l]
   logic signed [RATIO_LOG_W-1:0] ratio_log_q;  // d
@@ -321,13 +220,29 @@ module mrc_alloc_budget
   logic [TARGET_W-1:0] target_q;
   logic target_valid_q;
 
-  assign record_remaining = remaining_q[level_q];
-  assign frames_left = (lo_q.left[level_q] == '0) ? LEFT_W'(1) : lo_q.left[level_q];
+  // Levels 5 to 7 never occur, and they read zero so that no read runs off
+  // the five-entry arrays.
+  always_comb begin
+    record_remaining = '0;
+    level_left       = '0;
+    level_seeded     = 1'b0;
+    level_sens_avg   = '0;
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      if (level_q == LEVEL_W'(l)) begin
+        record_remaining = remaining_q[l];
+        level_left       = lo_q.left[l];
+        level_seeded     = lo_q.seeded[l];
+        level_sens_avg   = lo_q.sens_avg[l];
+      end
+    end
+  end
+
+  assign frames_left = (level_left == '0) ? LEFT_W'(1) : level_left;
   assign ratio_remaining = RATIO_MAG_W'(record_remaining);
 
   assign uniform_start = (state_q == BUDGET_SELECT) && sens_valid && !record_remaining[BUDGET_W-1] &&
                          (record_remaining != '0) &&
-                         (lo_q.hgops_begun <= BEGUN_W'(2) || !lo_q.seeded[level_q]);
+                         (lo_q.hgops_begun <= BEGUN_W'(2) || !level_seeded);
 
   mrc_div_iter #(
       .DIVIDEND_W(UNIFORM_DIV_W),
@@ -349,7 +264,7 @@ module mrc_alloc_budget
 
   always_ff @(posedge clk) begin
     if (state_q == BUDGET_SELECT) begin
-      sens_diff_q <= DIFF_W'(sens) - DIFF_W'($signed(lo_q.sens_avg[level_q]));
+      sens_diff_q <= DIFF_W'(sens) - DIFF_W'($signed(level_sens_avg));
     end
     if (state_q == BUDGET_RATIO_CLAMP) begin
       if (sens_diff_q > DIFF_W'(2047)) begin
@@ -382,7 +297,7 @@ module mrc_alloc_budget
 
   // Bit 16 of the table is always zero, since 2^(255/256) is below 2.
   logic unused_bits;
-  assign unused_bits = ^{exp_value[EXP_W], split_quotient_high};
+  assign unused_bits = exp_value[EXP_W];
 
   assign ratio_start = (state_q == BUDGET_RATIO_START);
 
@@ -449,7 +364,7 @@ module mrc_alloc_budget
           end
         end
         BUDGET_FIRST_LEVEL: begin
-          if (first_share_done_q) begin
+          if (first_share_done) begin
             state_q <= BUDGET_SELECT;
           end
         end
@@ -496,7 +411,7 @@ module mrc_alloc_budget
           state_q <= BUDGET_FINISH;
         end
         BUDGET_FINISH: begin
-          if (share_state_q == SHARE_IDLE && !split_busy) begin
+          if (split_idle && !split_busy) begin
             state_q <= BUDGET_IDLE;
           end
         end
@@ -513,6 +428,7 @@ module mrc_alloc_budget
   logic adjust_valid;
   logic [LEVEL_W-1:0] adjust_level;
   logic signed [BUDGET_W-1:0] adjust_amount;
+  logic signed [BUDGET_W-1:0] adjust_remaining;
   logic signed [BUDGET_W-1:0] adjust_sum;
 
   always_comb begin
@@ -528,7 +444,16 @@ module mrc_alloc_budget
     end
   end
 
-  assign adjust_sum = remaining_q[adjust_level] + adjust_amount;
+  always_comb begin
+    adjust_remaining = '0;
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      if (adjust_level == LEVEL_W'(l)) begin
+        adjust_remaining = remaining_q[l];
+      end
+    end
+  end
+
+  assign adjust_sum = adjust_remaining + adjust_amount;
 
   for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_remaining
     always_ff @(posedge clk) begin
@@ -536,7 +461,7 @@ module mrc_alloc_budget
         remaining_q[l] <= start_hi.remaining[l];
       end else if (state_q == BUDGET_HGOP && hgop_start_q) begin
         remaining_q[l] <= '0;
-      end else if (share_write && share_level_q == LEVEL_W'(l)) begin
+      end else if (share_write && share_level == LEVEL_W'(l)) begin
         remaining_q[l] <= share_value;
       end else if (adjust_valid && adjust_level == LEVEL_W'(l)) begin
         remaining_q[l] <= adjust_sum;
@@ -588,13 +513,13 @@ module mrc_alloc_budget
         end
         BUDGET_SPEND: begin
           lo_q.period <= lo_q.period - BUDGET_W'(target_q);
-          if (lo_q.left[level_q] != '0) begin
-            lo_q.left[level_q] <= lo_q.left[level_q] - 1'b1;
+          if (level_left != '0) begin
+            lo_q.left[level_q] <= level_left - 1'b1;
           end
           lo_q.pending[parity_q] <= target_q;
           lo_q.seeded[level_q]   <= 1'b1;
-          if (lo_q.seeded[level_q]) begin
-            lo_q.sens_avg[level_q] <= lo_q.sens_avg[level_q] + sens_step;
+          if (level_seeded) begin
+            lo_q.sens_avg[level_q] <= level_sens_avg + sens_step;
           end else begin
             lo_q.sens_avg[level_q] <= sens;
           end
@@ -627,7 +552,7 @@ module mrc_alloc_budget
 
   assign target_valid = target_valid_q;
   assign target       = target_q;
-  assign done_valid   = (state_q == BUDGET_FINISH) && (share_state_q == SHARE_IDLE) && !split_busy;
+  assign done_valid   = (state_q == BUDGET_FINISH) && split_idle && !split_busy;
   assign done_lo      = lo_q;
 
   always_comb begin

@@ -8,6 +8,8 @@ package mrc_alloc_pkg;
   localparam int unsigned SENS_W = 16;  // log2 sensitivity, s7.8
   localparam int unsigned POSITION_W = 4;
   localparam int unsigned BEGUN_W = 2;
+  localparam int unsigned LEVEL_WEIGHT_W = 11;  // W[l], at most 255 * 8
+  localparam int unsigned WEIGHT_SUM_W = 12;  // W[l] + ... + W[L], at most 255 * 16
 
   // Word {stream, 0}
   typedef struct packed {

@@ -229,7 +229,7 @@ bind mrc_alloc mrc_alloc_checker u_mrc_alloc_checker (
     .budget_done_valid            (budget_done_valid),
     .budget_done_lo               (budget_done_lo),
     .share_write                  (u_budget.share_write),
-    .share_level                  (u_budget.share_level_q),
+    .share_level                  (u_budget.share_level),
     .adjust_valid                 (u_budget.adjust_valid),
     .adjust_level                 (u_budget.adjust_level),
     .record_level                 (u_budget.level_q)
