@@ -33,9 +33,6 @@ module mrc_fit_engine
     output logic       [VOD_W-1:0] done_vod_pred
 );
 
-  localparam int unsigned ENTRY_W = FIT_S_W + FIT_A_W + FIT_B_W + MAD_W + VOD_W;
-  localparam int unsigned BUFFER_DEPTH = 2 * HISTORY_DEPTH;
-
   // REGRESSOR WIDTHS
   localparam int unsigned Z_W = 20;
   localparam int unsigned SZ_W = Z_W + 4;
@@ -106,79 +103,46 @@ module mrc_fit_engine
   logic [SIGMA_W-1:0] pass_sigma_q;
   logic [SIGMA_W-1:0] sigma_new_q;
 
-  // Buffer read
-  logic issue_active_q;
-  logic [3:0] issue_index_q;
-  logic issue_last;
-  logic [ENTRY_W-1:0] buffer_rdata;
-  logic read_valid_q;
-  logic read_last_q;
-
-  // Captured entry
-  logic entry_valid_q;
-  logic entry_last_q;
-  logic [FIT_S_W-1:0] entry_bits_q;
-  logic [FIT_A_W-1:0] entry_a_q;
-  logic [FIT_B_W-1:0] entry_b_q;
-  logic [MAD_W-1:0] entry_mad_q;
-  logic [VOD_W-1:0] entry_vod_q;
+  // Buffer entries
+  logic entry_valid;
+  logic entry_last;
+  logic [FIT_S_W-1:0] entry_bits;
+  logic [FIT_A_W-1:0] entry_a;
+  logic [FIT_B_W-1:0] entry_b;
+  logic [MAD_W-1:0] entry_mad;
+  logic [VOD_W-1:0] entry_vod;
   logic z_pass;
   logic sigma_pass;
 
   // BUFFER
-  // Two halves, so the front end fills the next job's entries while a pass
-  // reads the current ones.
-  mrc_ram_1r1w #(
-      .DEPTH(BUFFER_DEPTH),
-      .WIDTH(ENTRY_W)
+  mrc_fit_buffer #(
+      .FIT_S_W(FIT_S_W),
+      .FIT_A_W(FIT_A_W),
+      .FIT_B_W(FIT_B_W)
   ) u_buffer (
-      .clk  (clk),
-      .re   (issue_active_q),
-      .raddr({half_q, issue_index_q}),
-      .rdata(buffer_rdata),
-      .we   (fill_valid),
-      .waddr(fill_addr),
-      .wdata({fill_bits, fill_a, fill_b, fill_mad, fill_vod})
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_valid (fill_valid),
+      .fill_addr  (fill_addr),
+      .fill_bits  (fill_bits),
+      .fill_a     (fill_a),
+      .fill_b     (fill_b),
+      .fill_mad   (fill_mad),
+      .fill_vod   (fill_vod),
+      .launch     (pass_launch),
+      .half       (half_q),
+      .count      (count_q),
+      .entry_valid(entry_valid),
+      .entry_last (entry_last),
+      .entry_bits (entry_bits),
+      .entry_a    (entry_a),
+      .entry_b    (entry_b),
+      .entry_mad  (entry_mad),
+      .entry_vod  (entry_vod)
   );
 
-  assign issue_last = issue_active_q && (issue_index_q == 4'(count_q - 1'b1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_active_q <= 1'b0;
-      read_valid_q   <= 1'b0;
-      entry_valid_q  <= 1'b0;
-    end else begin
-      if (pass_launch) begin
-        issue_active_q <= 1'b1;
-      end else if (issue_last) begin
-        issue_active_q <= 1'b0;
-      end
-      read_valid_q  <= issue_active_q;
-      entry_valid_q <= read_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pass_launch) begin
-      issue_index_q <= '0;
-    end else if (issue_active_q) begin
-      issue_index_q <= issue_index_q + 1'b1;
-    end
-    if (issue_active_q) begin
-      read_last_q <= issue_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_valid_q) begin
-      entry_last_q <= read_last_q;
-      {entry_bits_q, entry_a_q, entry_b_q, entry_mad_q, entry_vod_q} <= buffer_rdata;
-    end
-  end
-
-  assign z_pass     = entry_valid_q && (step_q != STEP_SIGMA);
-  assign sigma_pass = entry_valid_q && (step_q == STEP_SIGMA);
+  assign z_pass     = entry_valid && (step_q != STEP_SIGMA);
+  assign sigma_pass = entry_valid && (step_q == STEP_SIGMA);
 
   // REGRESSOR PASS
   logic z_done;
@@ -196,11 +160,11 @@ module mrc_fit_engine
       .rst_n     (rst_n),
       .clear     (pass_launch),
       .in_valid  (z_pass),
-      .in_last   (entry_last_q),
+      .in_last   (entry_last),
       .in_sigma  (pass_sigma_q),
-      .in_bits   (entry_bits_q),
-      .in_a      (entry_a_q),
-      .in_b      (entry_b_q),
+      .in_bits   (entry_bits),
+      .in_a      (entry_a),
+      .in_b      (entry_b),
       .out_done  (z_done),
       .out_sum_z (sum_z_q),
       .out_sum_s (sum_s_q),
@@ -225,10 +189,10 @@ module mrc_fit_engine
       .rst_n            (rst_n),
       .clear            (pass_launch),
       .in_valid         (sigma_pass),
-      .in_last          (entry_last_q),
-      .in_bits          (entry_bits_q),
-      .in_a             (entry_a_q),
-      .in_b             (entry_b_q),
+      .in_last          (entry_last),
+      .in_bits          (entry_bits),
+      .in_a             (entry_a),
+      .in_b             (entry_b),
       .in_xi2           (xi2_q),
       .in_recip_quotient(recip_quotient_q),
       .in_recip_shift   (recip_shift_q),
@@ -250,7 +214,7 @@ module mrc_fit_engine
   logic [VOD_W-1:0] vod_pred_q;
 
   assign predict_clear = pass_launch && (state_q == ENG_IDLE);
-  assign predict_start = z_pass && entry_last_q && (step_q == STEP_FIRST);
+  assign predict_start = z_pass && entry_last && (step_q == STEP_FIRST);
 
   mrc_fit_predict #(
       .X_W(MAD_W)
@@ -259,7 +223,7 @@ module mrc_fit_engine
       .rst_n    (rst_n),
       .clear    (predict_clear),
       .in_valid (z_pass && step_q == STEP_FIRST),
-      .in_x     (entry_mad_q),
+      .in_x     (entry_mad),
       .start    (predict_start),
       .in_count (count_q),
       .out_valid(mad_valid),
@@ -273,7 +237,7 @@ module mrc_fit_engine
       .rst_n    (rst_n),
       .clear    (predict_clear),
       .in_valid (z_pass && step_q == STEP_FIRST),
-      .in_x     (entry_vod_q),
+      .in_x     (entry_vod),
       .start    (predict_start),
       .in_count (count_q),
       .out_valid(vod_valid),
