@@ -566,11 +566,11 @@ These points were left unhit:
   the predictor's correction at their limits, a sigma step with SN <= 0 and a
   zero sigma. The plant's bits follow the model's own form, so its fits stay
   far from these limits.
-* The sensitivity clamps of the allocation (``mrc_alloc_budget`` line 355,
+* The sensitivity clamps of the allocation (``mrc_alloc_budget`` line 270,
   ``mrc_alloc_qp`` lines 244 and 246), which need a log2 sensitivity or a
   change of it beyond 8, and a record of a level with no frame left in its
-  HGOP (``mrc_alloc_budget`` line 591).
-* The shadow handshake of a start (``mrc_alloc`` lines 199 to 206).
+  HGOP (``mrc_alloc_budget`` line 516).
+* The shadow handshake of a start (``mrc_alloc`` lines 163 to 170).
   ``ctrl_meetings`` queues shadow accesses of another stream behind a start,
   and still the start's read was never held off.
 * A frame whose bits are negative as a signed 32-bit value
@@ -579,8 +579,8 @@ These points were left unhit:
   ``bounds`` aimed at with ``qp_min`` equal to ``qp_max`` and steps of 15
   without reaching them.
 * The ``default`` arms of five state cases (``mrc_alloc``,
-  ``mrc_alloc_budget`` twice, ``mrc_fit`` twice) and of the register select
-  in ``mrc_regs``, and single arms in ``mrc_alloc`` (line 268),
+  ``mrc_alloc_budget``, ``mrc_alloc_split``, ``mrc_fit`` twice) and of the register select
+  in ``mrc_regs``, and single arms in ``mrc_alloc`` (line 232),
   ``mrc_arb`` (line 148) and ``mrc_ledger`` (line 390). Whether these can be reached depends on
   encodings inside the units, which we have not read, so they are neither
   tested nor excluded.
