@@ -18,7 +18,7 @@ module mrc_alloc_commit
     input logic               commit_valid,
     input mrc_budget_commit_t commit_rdata,
 
-    // Budget position as read
+    // Apply step and the budget position as read
     input logic                  apply,
     input logic [POSITION_W-1:0] position,
     input logic [   HGOPS_W-1:0] hgop,

@@ -32,7 +32,8 @@ module mrc_alloc_initqp
 
   // THRESHOLD SELECT
   // Indices past the tables read zero instead of running off their ends.
-  // Neither occurs, because the class is clamped and both counts stop at five.
+  // Such a read is never used, because the class is clamped, a threshold is
+  // read only below index five and at most five thresholds are met.
   assign thresh_class = (res_class > LAST_CLASS) ? LAST_CLASS : res_class;
 
   always_comb begin
