@@ -23,6 +23,7 @@ rtl/mrc_fit_terms.sv
 rtl/mrc_fit_zpass.sv
 rtl/mrc_fit_sigma_pass.sv
 rtl/mrc_fit_buffer.sv
+rtl/mrc_fit_log.sv
 rtl/mrc_fit_engine.sv
 rtl/mrc_fit_average.sv
 rtl/mrc_fit_queue.sv

@@ -165,6 +165,8 @@ module mrc_fit
   logic [4:0] engine_fits;
   logic [MAD_W-1:0] engine_mad_pred;
   logic [VOD_W-1:0] engine_vod_pred;
+  logic engine_offset_valid;
+  logic signed [XOFF_W-1:0] engine_offset;
 
   // Back end: fit, level write and hand-off, one job behind the front end
   back_state_e back_state_q;
@@ -487,27 +489,29 @@ module mrc_fit
       .FIT_A_W(FIT_A_W),
       .FIT_B_W(FIT_B_W)
   ) u_engine (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fill_valid   (fill_valid),
-      .fill_addr    (fill_addr),
-      .fill_bits    (fill_bits),
-      .fill_a       (fill_a),
-      .fill_b       (fill_b),
-      .fill_mad     (fill_mad),
-      .fill_vod     (fill_vod),
-      .start_valid  (engine_start),
-      .start_half   (front_half_q),
-      .start_count  (5'(older_q) + 5'd1),
-      .start_model  (level_word_q.model),
-      .start_fits   (level_word_q.fits),
-      .busy         (engine_busy),
-      .done_valid   (engine_done),
-      .done_fitted  (engine_fitted),
-      .done_model   (engine_model),
-      .done_fits    (engine_fits),
-      .done_mad_pred(engine_mad_pred),
-      .done_vod_pred(engine_vod_pred)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fill_valid       (fill_valid),
+      .fill_addr        (fill_addr),
+      .fill_bits        (fill_bits),
+      .fill_a           (fill_a),
+      .fill_b           (fill_b),
+      .fill_mad         (fill_mad),
+      .fill_vod         (fill_vod),
+      .start_valid      (engine_start),
+      .start_half       (front_half_q),
+      .start_count      (5'(older_q) + 5'd1),
+      .start_model      (level_word_q.model),
+      .start_fits       (level_word_q.fits),
+      .busy             (engine_busy),
+      .done_valid       (engine_done),
+      .done_fitted      (engine_fitted),
+      .done_model       (engine_model),
+      .done_fits        (engine_fits),
+      .done_mad_pred    (engine_mad_pred),
+      .done_vod_pred    (engine_vod_pred),
+      .done_offset_valid(engine_offset_valid),
+      .done_offset      (engine_offset)
   );
 
   // BACK END
@@ -552,10 +556,12 @@ module mrc_fit
       back_level_q    <= level_q;
       back_word_q     <= level_update;
     end else if (engine_done) begin
-      back_word_q.model    <= engine_model;
-      back_word_q.fits     <= engine_fits;
-      back_word_q.mad_pred <= engine_mad_pred;
-      back_word_q.vod_pred <= engine_vod_pred;
+      back_word_q.model     <= engine_model;
+      back_word_q.fits      <= engine_fits;
+      back_word_q.mad_pred  <= engine_mad_pred;
+      back_word_q.vod_pred  <= engine_vod_pred;
+      back_job_q.xoff_valid <= engine_offset_valid;
+      back_job_q.xoff       <= engine_offset;
     end
   end
 

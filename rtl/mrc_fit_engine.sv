@@ -19,18 +19,20 @@ module mrc_fit_engine
     input logic [  VOD_W-1:0] fill_vod,
 
     // Job
-    input  logic                   start_valid,
-    input  logic                   start_half,
-    input  logic       [      4:0] start_count,
-    input  mrc_model_t             start_model,
-    input  logic       [      4:0] start_fits,
-    output logic                   busy,
-    output logic                   done_valid,
-    output logic                   done_fitted,
-    output mrc_model_t             done_model,
-    output logic       [      4:0] done_fits,
-    output logic       [MAD_W-1:0] done_mad_pred,
-    output logic       [VOD_W-1:0] done_vod_pred
+    input  logic                     start_valid,
+    input  logic                     start_half,
+    input  logic        [       4:0] start_count,
+    input  mrc_model_t               start_model,
+    input  logic        [       4:0] start_fits,
+    output logic                     busy,
+    output logic                     done_valid,
+    output logic                     done_fitted,
+    output mrc_model_t               done_model,
+    output logic        [       4:0] done_fits,
+    output logic        [ MAD_W-1:0] done_mad_pred,
+    output logic        [ VOD_W-1:0] done_vod_pred,
+    output logic                     done_offset_valid,
+    output logic signed [XOFF_W-1:0] done_offset
 );
 
   // REGRESSOR WIDTHS
@@ -52,8 +54,6 @@ module mrc_fit_engine
   localparam int unsigned DIVIDEND_LIMIT_W = 28;
   localparam logic signed [XI2_W-1:0] XI2_LOW = {1'b1, (XI2_W - 1)'(0)};
   localparam logic signed [XI2_W-1:0] XI2_HIGH = {1'b0, {(XI2_W - 1) {1'b1}}};
-  localparam logic signed [LOG2_W-1:0] LOG2_LOW = {1'b1, (LOG2_W - 1)'(0)};
-  localparam logic signed [LOG2_W-1:0] LOG2_HIGH = {1'b0, {(LOG2_W - 1) {1'b1}}};
   localparam int unsigned FITS_MAX = 31;
 
   typedef enum logic [1:0] {
@@ -85,6 +85,7 @@ module mrc_fit_engine
     ENG_SIG_CHECK,
     ENG_LOG,
     ENG_LOG_SUM,
+    ENG_OFFSET,
     ENG_WAIT_PRED,
     ENG_DONE
   } engine_state_e;
@@ -150,6 +151,8 @@ module mrc_fit_engine
   logic [SS_W-1:0] sum_s_q;
   logic [SZZ_W-1:0] sum_zz_q;
   logic [SZS_W-1:0] sum_zs_q;
+  logic [Z_W-1:0] last_z;
+  logic [FIT_S_W-1:0] last_bits;
 
   mrc_fit_zpass #(
       .FIT_S_W(FIT_S_W),
@@ -169,7 +172,9 @@ module mrc_fit_engine
       .out_sum_z (sum_z_q),
       .out_sum_s (sum_s_q),
       .out_sum_zz(sum_zz_q),
-      .out_sum_zs(sum_zs_q)
+      .out_sum_zs(sum_zs_q),
+      .out_z     (last_z),
+      .out_bits  (last_bits)
   );
 
   // SIGMA PASS
@@ -492,38 +497,30 @@ module mrc_fit_engine
     end
   end
 
-  // LOG2 OF XI1
-  logic [3:0] log_exponent;
-  logic [7:0] log_index;
-  logic [LOG2_FRAC-1:0] log_fraction;
-  logic signed [LOG2_W+4:0] log_mantissa_q;
-  logic signed [8:0] log_offset_q;
-  logic signed [LOG2_W+4:0] log_value;
-  logic signed [LOG2_W-1:0] log2_xi1_q;
+  // LOG2 OF XI1 AND MODEL OFFSET
+  logic signed [LOG2_W-1:0] log2_xi1;
+  logic offset_done;
 
-  assign log_exponent = xi1_quotient_q[RATIO_W-1] ? 4'd12 : 4'd11;
-  assign log_index = xi1_quotient_q[RATIO_W-1] ? xi1_quotient_q[11:4] : xi1_quotient_q[10:3];
-
-  mrc_log2_rom u_log2 (
-      .index(log_index),
-      .value(log_fraction)
+  mrc_fit_log #(
+      .FIT_S_W(FIT_S_W)
+  ) u_log (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .xi1_valid    (state_q == ENG_LOG),
+      .xi1_quotient (xi1_quotient_q),
+      .xi1_shift    (xi1_shift_q),
+      .log2_xi1     (log2_xi1),
+      .entry_valid  (z_done),
+      .entry_first  (step_q == STEP_FIRST),
+      .entry_z      (last_z),
+      .entry_bits   (last_bits),
+      .offset_start (state_q == ENG_OFFSET),
+      .offset_fitted(fitted_q),
+      .offset_model (done_model),
+      .offset_done  (offset_done),
+      .offset_valid (done_offset_valid),
+      .offset       (done_offset)
   );
-
-  always_ff @(posedge clk) begin
-    if (state_q == ENG_LOG) begin
-      log_mantissa_q <= (LOG2_W + 5)'({log_exponent, log_fraction});
-      log_offset_q   <= 9'sd8 - 9'(xi1_shift_q);
-    end
-  end
-
-  assign log_value = log_mantissa_q + ((LOG2_W + 5)'(log_offset_q) <<< LOG2_FRAC);
-
-  always_ff @(posedge clk) begin
-    if (state_q == ENG_LOG_SUM) begin
-      log2_xi1_q <= (log_value < (LOG2_W + 5)'(LOG2_LOW)) ? LOG2_LOW :
-                    (log_value > (LOG2_W + 5)'(LOG2_HIGH)) ? LOG2_HIGH : LOG2_W'(log_value);
-    end
-  end
 
   // SEQUENCE
   always_comb begin
@@ -542,7 +539,7 @@ module mrc_fit_engine
       ENG_LIN_MULTIPLY:     state_next = ENG_LIN_SUM;
       ENG_LIN_SUM:          state_next = ENG_LIN_DIFFERENCE;
       ENG_LIN_DIFFERENCE:   state_next = ENG_LIN_TEST;
-      ENG_LIN_TEST:         state_next = lin_fail ? ENG_WAIT_PRED : ENG_LIN_RATIO;
+      ENG_LIN_TEST:         state_next = lin_fail ? ENG_OFFSET : ENG_LIN_RATIO;
       ENG_LIN_RATIO: begin
         if (ratio_valid && ratio_count_q == 2'd2) begin
           state_next = ENG_LIN_PRODUCT;
@@ -565,7 +562,7 @@ module mrc_fit_engine
         if (sum_d_q == '0) begin
           state_next = ENG_SIG_CHECK;
         end else if (sum_n_q <= 0) begin
-          state_next = ENG_WAIT_PRED;
+          state_next = ENG_OFFSET;
         end else begin
           state_next = ENG_SIG_RATIO;
         end
@@ -576,11 +573,12 @@ module mrc_fit_engine
         end
       end
       ENG_SIG_SCALE:        state_next = ENG_SIG_CHECK;
-      ENG_SIG_CHECK:        state_next = (sigma_new_q == '0) ? ENG_WAIT_PRED : ENG_PASS;
+      ENG_SIG_CHECK:        state_next = (sigma_new_q == '0) ? ENG_OFFSET : ENG_PASS;
       ENG_LOG:              state_next = ENG_LOG_SUM;
-      ENG_LOG_SUM:          state_next = ENG_WAIT_PRED;
+      ENG_LOG_SUM:          state_next = ENG_OFFSET;
+      ENG_OFFSET:           state_next = ENG_WAIT_PRED;
       ENG_WAIT_PRED: begin
-        if (mad_done_q && vod_done_q) begin
+        if (mad_done_q && vod_done_q && offset_done) begin
           state_next = ENG_DONE;
         end
       end
@@ -639,7 +637,7 @@ module mrc_fit_engine
     if (fitted_q) begin
       done_model.sigma    = pass_sigma_q;
       done_model.xi2      = xi2_q;
-      done_model.log2_xi1 = log2_xi1_q;
+      done_model.log2_xi1 = log2_xi1;
       done_fits           = (old_fits_q == 5'(FITS_MAX)) ? old_fits_q : old_fits_q + 1'b1;
     end
   end

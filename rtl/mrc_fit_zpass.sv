@@ -24,7 +24,9 @@ module mrc_fit_zpass
     output logic [   SZ_W-1:0] out_sum_z,
     output logic [   SS_W-1:0] out_sum_s,
     output logic [  SZZ_W-1:0] out_sum_zz,
-    output logic [  SZS_W-1:0] out_sum_zs
+    output logic [  SZS_W-1:0] out_sum_zs,
+    output logic [    Z_W-1:0] out_z,       // the last entry, with out_done
+    output logic [FIT_S_W-1:0] out_bits
 );
 
   localparam int unsigned GA_W = SIGMA_W + FIT_A_W;
@@ -178,5 +180,7 @@ module mrc_fit_zpass
   assign out_sum_s  = sum_s_q;
   assign out_sum_zz = sum_zz_q;
   assign out_sum_zs = sum_zs_q;
+  assign out_z      = zq_z_q;
+  assign out_bits   = zq_bits_q;
 
 endmodule

@@ -49,6 +49,7 @@ package mrc_pkg;
   localparam int unsigned XI2_FRAC = 4;
   localparam int unsigned LOG2_W = 20;  // s7.12 base-2 logarithm
   localparam int unsigned LOG2_FRAC = 12;
+  localparam int unsigned XOFF_W = 16;  // s3.12 offset of log2 xi1, -4 to 4
   localparam int unsigned INV1P0_W = 16;  // u1.15
   localparam int unsigned RATIO_W = 13;  // divider quotient mantissa, u1.12
   localparam int unsigned RATIO_FRAC = 12;
@@ -315,6 +316,8 @@ package mrc_pkg;
     logic [GEN_W-1:0] gen;
     logic commit;  // the frame end carried the stream's pending commit
     logic signed [FBITS_W-1:0] bits;  // the frame's bits, exact or estimated
+    logic xoff_valid;  // the fit asks for a new model offset
+    logic signed [XOFF_W-1:0] xoff;
   } mrc_job_t;
 
   // closing-slot totals from mrc_ledger to mrc_fit

@@ -11,6 +11,7 @@ rtl/mrc_fit_terms.sv
 rtl/mrc_fit_zpass.sv
 rtl/mrc_fit_sigma_pass.sv
 rtl/mrc_fit_buffer.sv
+rtl/mrc_fit_log.sv
 rtl/mrc_fit_engine.sv
 dv/macros/fakeregfile_128x64.sv
 dv/unit/fit/mrc_fit_golden_pkg.sv
