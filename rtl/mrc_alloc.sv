@@ -117,6 +117,7 @@ module mrc_alloc
   logic signed [SENS_W-1:0] qp_sens;
   logic qp_valid;
   logic [QP_W-1:0] qp_frame_qp;
+  logic signed [LOG2_W-1:0] qp_log2_xi1;
   logic qp_done_q;
   logic record_ready;
 
@@ -279,6 +280,9 @@ module mrc_alloc
     end else begin
       if (data_arrival && read_kind_q == READ_LOW) begin
         budget_lo_q <= mrc_budget_lo_t'(ctx_alloc_rdata[$bits(mrc_budget_lo_t)-1:0]);
+        if (job_q.xoff_valid) begin
+          budget_lo_q.xoff <= job_q.xoff;
+        end
       end else if (state_q == ALLOC_APPLY && apply_rate) begin
         budget_lo_q.hgops_begun <= '0;
         budget_lo_q.seeded      <= '0;
@@ -386,6 +390,7 @@ module mrc_alloc
       .start_valid (engine_start),
       .level_valid (level_arrival),
       .level_word  (level_word_q),
+      .xoff        (budget_lo_q.xoff),
       .level       (record_level_q),
       .qp_min      (cfg.qp_min),
       .qp_max      (cfg.qp_max),
@@ -396,7 +401,8 @@ module mrc_alloc
       .target_valid(budget_target_valid),
       .target      (budget_target),
       .qp_valid    (qp_valid),
-      .frame_qp    (qp_frame_qp)
+      .frame_qp    (qp_frame_qp),
+      .log2_xi1    (qp_log2_xi1)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -418,21 +424,22 @@ module mrc_alloc
 
   // RECORD
   always_comb begin
-    record             = '0;
-    record.valid       = 1'b1;
-    record.frame       = record_frame_q;
-    record.target      = FBITS_W'(budget_target);
-    record.frame_qp    = qp_frame_qp;
-    record.qp_min      = cfg.qp_min;
-    record.qp_max      = cfg.qp_max;
-    record.blocks      = cfg.blocks;
-    record.level       = record_level_q;
-    record.model       = level_word_q.model;
-    record.cprev_valid = level_word_q.cavg_valid;
-    record.cprev       = level_word_q.cavg;
-    record.buf_high    = cfg.buf_high;
-    record.buf_low     = cfg.buf_low;
-    record.buf_step    = cfg.buf_step;
+    record                = '0;
+    record.valid          = 1'b1;
+    record.frame          = record_frame_q;
+    record.target         = FBITS_W'(budget_target);
+    record.frame_qp       = qp_frame_qp;
+    record.qp_min         = cfg.qp_min;
+    record.qp_max         = cfg.qp_max;
+    record.blocks         = cfg.blocks;
+    record.level          = record_level_q;
+    record.model          = level_word_q.model;
+    record.model.log2_xi1 = qp_log2_xi1;
+    record.cprev_valid    = level_word_q.cavg_valid;
+    record.cprev          = level_word_q.cavg;
+    record.buf_high       = cfg.buf_high;
+    record.buf_low        = cfg.buf_low;
+    record.buf_step       = cfg.buf_step;
   end
 
   // The frame sum word of a new record is written with zero sums before its

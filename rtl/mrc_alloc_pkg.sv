@@ -21,6 +21,7 @@ package mrc_alloc_pkg;
     logic [BEGUN_W-1:0] hgops_begun;
     logic [POSITION_W-1:0] position;  // of the next record to prepare
     logic [HGOPS_W-1:0] hgop;  // HGOP index of the next record
+    logic signed [XOFF_W-1:0] xoff;  // offset of every level's log2 xi1
   } mrc_budget_lo_t;
 
   // Word {stream, 1}

@@ -10,21 +10,23 @@ module mrc_alloc_qp
     input logic start_valid,
 
     // Level word and the record's configuration, held until qp_valid
-    input logic                     level_valid,
-    input mrc_level_t               level_word,
-    input logic       [LEVEL_W-1:0] level,
-    input logic       [   QP_W-1:0] qp_min,
-    input logic       [   QP_W-1:0] qp_max,
-    input logic       [BLOCK_W-1:0] blocks,
-    input logic       [   QP_W-1:0] init_qp,      // INITQP_QP[n] of the stream
+    input logic                      level_valid,
+    input mrc_level_t                level_word,
+    input logic signed [ XOFF_W-1:0] xoff,
+    input logic        [LEVEL_W-1:0] level,
+    input logic        [   QP_W-1:0] qp_min,
+    input logic        [   QP_W-1:0] qp_max,
+    input logic        [BLOCK_W-1:0] blocks,
+    input logic        [   QP_W-1:0] init_qp,      // INITQP_QP[n] of the stream
 
     output logic                     sens_valid,
     output logic signed [SENS_W-1:0] sens,
 
-    input  logic                target_valid,
-    input  logic [TARGET_W-1:0] target,
-    output logic                qp_valid,
-    output logic [    QP_W-1:0] frame_qp
+    input  logic                       target_valid,
+    input  logic        [TARGET_W-1:0] target,
+    output logic                       qp_valid,
+    output logic        [    QP_W-1:0] frame_qp,
+    output logic signed [  LOG2_W-1:0] log2_xi1       // offset slope lx of the record
 );
 
   localparam int unsigned RADICAND_W = 32;
@@ -42,6 +44,8 @@ module mrc_alloc_qp
   localparam logic signed [LOG_W-1:0] INVERT_OFFSET = LOG_W'(2 * LOG2_ONE + 3 * LOG2_ONE / 4);
   localparam logic signed [SENS_W-1:0] SENS_MAX = SENS_W'(2 ** (SENS_W - 1) - 1);
   localparam logic signed [SENS_W-1:0] SENS_MIN = SENS_W'(-(2 ** (SENS_W - 1)));
+  localparam logic signed [LOG2_W:0] SLOPE_LOW = (LOG2_W + 1)'(-(2 ** (LOG2_W - 1)));
+  localparam logic signed [LOG2_W:0] SLOPE_HIGH = (LOG2_W + 1)'(2 ** (LOG2_W - 1) - 1);
 
   typedef enum logic [3:0] {
     SENS_IDLE,
@@ -114,7 +118,9 @@ module mrc_alloc_qp
   logic signed [OFFSET_W-1:0] qp_offset_q;
   logic signed [OFFSET_PRODUCT_W-1:0] qp_product_q;
   logic signed [LOG_W-1:0] step_log_q;  // lq + 6 * 4096
-  logic signed [LOG_W-1:0] xi1_term_q;  // 2 * log2_xi1 + INVERT_OFFSET
+  logic signed [LOG2_W:0] slope_sum_q;  // log2_xi1 + xoff
+  logic signed [LOG2_W-1:0] slope_q;  // lx
+  logic signed [LOG_W-1:0] xi1_term_q;  // 2 * lx + INVERT_OFFSET
   logic [SIGMA_W+ROOT_W-1:0] sigma_product_q;
   logic [NM_W-1:0] numerator_q;
   logic numerator_zero_q;
@@ -212,13 +218,16 @@ module mrc_alloc_qp
     case (sens_state_q)
       SENS_ROOT_MAD: begin
         qp_offset_q <= $signed({1'b0, level_word.qp_last}) - OFFSET_W'(64);
-        xi1_term_q  <= (LOG_W'(level_word.model.log2_xi1) <<< 1) + INVERT_OFFSET;
+        slope_sum_q <= (LOG2_W + 1)'(level_word.model.log2_xi1) + (LOG2_W + 1)'(xoff);
       end
       SENS_ROOT_VOD: begin
         qp_product_q <= qp_offset_q * OFFSET_PRODUCT_W'(10923);
+        slope_q      <= (slope_sum_q < SLOPE_LOW) ? LOG2_W'(SLOPE_LOW) :
+                        (slope_sum_q > SLOPE_HIGH) ? LOG2_W'(SLOPE_HIGH) : LOG2_W'(slope_sum_q);
       end
       SENS_ROOT_WAIT: begin
         step_log_q <= LOG_W'(qp_product_q >>> 8) + SENS_OFFSET;
+        xi1_term_q <= (LOG_W'(slope_q) <<< 1) + INVERT_OFFSET;
       end
       SENS_SIGMA: begin
         sigma_product_q <= level_word.model.sigma * root_vod_q;
@@ -422,5 +431,6 @@ module mrc_alloc_qp
 
   assign qp_valid = qp_valid_q;
   assign frame_qp = frame_qp_q;
+  assign log2_xi1 = slope_q;
 
 endmodule
