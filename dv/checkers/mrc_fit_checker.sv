@@ -164,6 +164,18 @@ module mrc_fit_checker
         fit_alloc_job.stream
     );
 
+  // An offset comes only with a frame job and within the clamp of 4 * 4096.
+  a_handoff_offset :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      handoff && fit_alloc_job.xoff_valid |-> fit_alloc_job.kind == JOB_FRAME &&
+      fit_alloc_job.xoff >= -16384 && fit_alloc_job.xoff <= 16384)
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d handed off with offset %0d",
+        fit_alloc_job.stream,
+        fit_alloc_job.xoff
+    );
+
   a_drop_is_stale :
   assert property (@(posedge clk) disable iff (!armed_q)
       job_drop |-> regs_stream_gen[job_stream] != expected_q[job_stream].gen)
