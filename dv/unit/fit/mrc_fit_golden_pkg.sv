@@ -16,6 +16,8 @@ package mrc_fit_golden_pkg;
     longint mad_pred;
     longint vod_pred;
     bit fitted;
+    bit offset_valid;
+    longint offset;
   } golden_result_t;
 
   localparam longint LIMIT_44 = 64'sd1 << 44;
@@ -175,9 +177,27 @@ package mrc_fit_golden_pkg;
     return clamp(floor_div(sum_y + correction, p), 0, field_max);
   endfunction
 
+  // MODEL OFFSET
+  // From the newest entry and the model as the fit leaves it.
+  function automatic void model_offset(inout golden_result_t result, input golden_entry_t newest);
+    longint a;
+    longint b;
+    longint z;
+    longint x;
+    terms(newest, a, b);
+    z = isqrt((((result.sigma * a) >> 12) + b) << 8);
+    x = newest.bits - result.xi2;
+    result.offset_valid = (z > 0 && x > 0);
+    result.offset = 0;
+    if (result.offset_valid) begin
+      result.offset =
+          clamp(log2_value(x) - log2_value(z) + 8 * 4096 - result.log2_xi1, -4 * 4096, 4 * 4096);
+    end
+  endfunction
+
   // THREE STEPS
-  function automatic golden_result_t fit(golden_entry_t entries[$], longint sigma, longint xi2,
-                                         longint log2_xi1, longint fits);
+  function automatic golden_result_t fit_model(golden_entry_t entries[$], longint sigma,
+                                               longint xi2, longint log2_xi1, longint fits);
     golden_result_t result;
     longint mad[$];
     longint vod[$];
@@ -241,6 +261,13 @@ package mrc_fit_golden_pkg;
         clamp(log2_value(qx) - 4096 * sx + 8 * 4096, -(64'sd1 << 19), (64'sd1 << 19) - 1);
     result.fits = (fits + 1 > 31) ? 31 : fits + 1;
     result.fitted = 1'b1;
+    return result;
+  endfunction
+
+  function automatic golden_result_t fit(golden_entry_t entries[$], longint sigma, longint xi2,
+                                         longint log2_xi1, longint fits);
+    golden_result_t result = fit_model(entries, sigma, xi2, log2_xi1, fits);
+    model_offset(result, entries[entries.size()-1]);
     return result;
   endfunction
 

@@ -35,11 +35,14 @@ module mrc_fit_tb;
   logic [4:0] done_fits;
   logic [MAD_W-1:0] done_mad_pred;
   logic [VOD_W-1:0] done_vod_pred;
+  logic done_offset_valid;
+  logic signed [XOFF_W-1:0] done_offset;
 
   int unsigned errors;
   int unsigned jobs;
   int unsigned fitted_jobs;
   int unsigned kept_jobs;
+  int unsigned offset_jobs;
   int unsigned term_errors;
   int unsigned longest_job;
   int seed;
@@ -68,27 +71,29 @@ module mrc_fit_tb;
       .FIT_A_W(FIT_A_W),
       .FIT_B_W(FIT_B_W)
   ) u_engine (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fill_valid   (fill_valid),
-      .fill_addr    (fill_addr),
-      .fill_bits    (fill_bits),
-      .fill_a       (fill_a),
-      .fill_b       (fill_b),
-      .fill_mad     (fill_mad),
-      .fill_vod     (fill_vod),
-      .start_valid  (start_valid),
-      .start_half   (start_half),
-      .start_count  (start_count),
-      .start_model  (start_model),
-      .start_fits   (start_fits),
-      .busy         (busy),
-      .done_valid   (done_valid),
-      .done_fitted  (done_fitted),
-      .done_model   (done_model),
-      .done_fits    (done_fits),
-      .done_mad_pred(done_mad_pred),
-      .done_vod_pred(done_vod_pred)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fill_valid       (fill_valid),
+      .fill_addr        (fill_addr),
+      .fill_bits        (fill_bits),
+      .fill_a           (fill_a),
+      .fill_b           (fill_b),
+      .fill_mad         (fill_mad),
+      .fill_vod         (fill_vod),
+      .start_valid      (start_valid),
+      .start_half       (start_half),
+      .start_count      (start_count),
+      .start_model      (start_model),
+      .start_fits       (start_fits),
+      .busy             (busy),
+      .done_valid       (done_valid),
+      .done_fitted      (done_fitted),
+      .done_model       (done_model),
+      .done_fits        (done_fits),
+      .done_mad_pred    (done_mad_pred),
+      .done_vod_pred    (done_vod_pred),
+      .done_offset_valid(done_offset_valid),
+      .done_offset      (done_offset)
   );
 
   initial begin
@@ -160,6 +165,7 @@ module mrc_fit_tb;
     jobs++;
     if (expected.fitted) fitted_jobs++;
     else kept_jobs++;
+    if (expected.offset_valid) offset_jobs++;
     if (!done_valid) begin
       errors++;
       $error("job %0d did not finish in %0d cycles", jobs, JOB_LIMIT);
@@ -177,6 +183,14 @@ module mrc_fit_tb;
                  done_model.sigma, $signed(done_model.xi2), $signed(done_model.log2_xi1), done_fits,
                  done_mad_pred, done_vod_pred, expected.fitted, expected.sigma, expected.xi2,
                  expected.log2_xi1, expected.fits, expected.mad_pred, expected.vod_pred);
+      end
+    end else if (done_offset_valid != expected.offset_valid ||
+                 (expected.offset_valid && done_offset != XOFF_W'(expected.offset))) begin
+      errors++;
+      if (errors < 20) begin
+        $error("job %0d (n %0d): offset valid %0d value %0d, expected %0d %0d", jobs,
+               entries.size(), done_offset_valid, done_offset, expected.offset_valid,
+               expected.offset);
       end
     end
     @(negedge clk);
@@ -294,11 +308,12 @@ module mrc_fit_tb;
     end
 
     repeat (4) @(negedge clk);
-    $display("mrc_fit_tb: %0d jobs, %0d fitted, %0d kept, longest %0d cycles", jobs, fitted_jobs,
-             kept_jobs, longest_job);
-    if (fitted_jobs < 100 || kept_jobs < 10) begin
+    $display("mrc_fit_tb: %0d jobs, %0d fitted, %0d kept, %0d with an offset, longest %0d cycles",
+             jobs, fitted_jobs, kept_jobs, offset_jobs, longest_job);
+    if (fitted_jobs < 100 || kept_jobs < 10 || offset_jobs < 100) begin
       errors++;
-      $error("too few fitted (%0d) or kept (%0d) jobs", fitted_jobs, kept_jobs);
+      $error("too few fitted (%0d), kept (%0d) or offset (%0d) jobs", fitted_jobs, kept_jobs,
+             offset_jobs);
     end
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
