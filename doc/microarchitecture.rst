@@ -143,6 +143,43 @@ and 1, sets up the stream in ``mrc_ledger`` (``alloc_ledger_cfg_*``) and
 reports ``alloc_regs_start_done_*``. A frame job of frame f writes record
 f + 2 and reports ``alloc_regs_job_done_*``.
 
+The model offset ``xoff`` is part of the budget state, so ``mrc_alloc``
+keeps it in budget word 0 and stays the only writer of that word. It is
+computed in ``mrc_fit``, which holds the newest entry's terms. The fit engine
+keeps Z of the newest entry from its first regressor pass (the level's old
+sigma) and from its last one (the fitted sigma). Once the level's model is
+final, it takes the Z of the sigma that the level keeps and runs a fixed
+pipeline of seven cycles beside the predictors:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - X = S - xi2, 8 * 4096 - ``log2_xi1``, and the choice of Z
+   * - 1
+     - leading ones of X and Z, and the tests X > 0 and Z > 0
+   * - 2
+     - the 8 bits below each leading one
+   * - 3
+     - ``LOG2(X)``
+   * - 4
+     - ``LOG2(Z)``, and ``LOG2(X)`` + 8 * 4096 - ``log2_xi1``
+   * - 5
+     - the difference
+   * - 6
+     - the clamp to 4 * 4096 either side
+
+The two lookups use the LOG2 table of the fit, which is idle once
+``log2_xi1`` is formed. The job then carries ``xoff_valid`` and ``xoff`` to
+``mrc_alloc``, which puts a valid offset into word 0 as it reads the word, so
+the job's records and its write-back of word 0 both see it. ``mrc_alloc_qp``
+adds the offset to the level's ``log2_xi1`` and clamps it in the two cycles
+after the level word arrives, while the square roots of the sensitivity run.
+The sum feeds the frame QP and the record, and the sensitivity keeps the
+level's own value.
+
 The level of frame f is the ``level`` field of its own record, which
 ``mrc_fit`` reads from the frame parameter bank before ``mrc_alloc`` replaces
 it with record f + 2. Positions count from the last structure change, so the
@@ -230,8 +267,9 @@ clients ever share a bank in one cycle.
      - alloc
      - 1 x fakeram7_256x256
 
-The budget words of a stream are the period and level counts (word 0), the
-level budgets (word 1) and a carried commit (word 2). Word 3 is unused.
+The budget words of a stream are the period and level counts with the model
+offset (word 0), the level budgets (word 1) and a carried commit (word 2).
+Word 3 is unused.
 
 The ledger pools are ``mrc_ram_1r1w`` instances of 384 x 64, three
 fakeregfile_128x64 each, and the shadow configuration is one
