@@ -377,8 +377,7 @@ Not yet checked
 ---------------
 
 * ``accuracy`` does not reach the error-ratio target and is listed in
-  ``dv/tests/known_issues``. ``identical_q`` is listed there too until the RTL
-  carries the model offset of the specification.
+  ``dv/tests/known_issues``.
 * A flush now ends the timers of the stream's frames (interface
   specification, "Feedback"), so ``isolation`` passes.
 * ``isolation_collide`` shows the accepted limitation that a coder delaying
