@@ -35,5 +35,9 @@ rtl/mrc_alloc_budget.sv
 rtl/mrc_alloc_qp.sv
 rtl/mrc_alloc.sv
 rtl/mrc_stream_ctl.sv
+rtl/mrc_regs_pkg.sv
+rtl/mrc_regs_global.sv
+rtl/mrc_regs_ctx_dbg.sv
+rtl/mrc_regs_status.sv
 rtl/mrc_regs.sv
 rtl/mrc_top.sv

@@ -1,6 +1,7 @@
 // APB register file, shadow configuration RAM, error bits and interrupt.
 module mrc_regs
   import mrc_pkg::*;
+  import mrc_regs_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = DEF_NUM_STREAMS
 ) (
@@ -78,56 +79,8 @@ module mrc_regs
   localparam int unsigned INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam string SHADOW_MACRO = (NUM_STREAMS * WORD_W > 4096) ? "fakeram7_64x256" : "flops";
   localparam logic [31:0] ID_VALUE = 32'h4D52_4301;
-  localparam int unsigned GUARD_W = 15;
-  localparam int unsigned BANK_W = $bits(mrc_bank_e);
-  localparam int unsigned DATA_WORDS = WORD_W / 32;
 
-  // RESET VALUES
-  localparam logic [GUARD_W-1:0] GUARD_RESET = GUARD_W'(30000);
-  localparam logic [GUARD_W-1:0] FB_TIMEOUT_RESET = GUARD_W'(16000);
-  localparam logic [CAP_W-1:0] BLOCK_CAP_RESET = CAP_W'(4);
-  localparam logic [QP_W-1:0] FALLBACK_QP_RESET = QP_W'(32);
-  localparam logic [2:0][4:0][THRESH_W-1:0] THRESH_RESET = {
-    {12'd768, 12'd614, 12'd307, 12'd256, 12'd154},
-    {12'd435, 12'd358, 12'd256, 12'd179, 12'd77},
-    {12'd179, 12'd154, 12'd128, 12'd102, 12'd77}
-  };
-  localparam logic [5:0][QP_W-1:0] INITQP_RESET = {6'd15, 6'd20, 6'd25, 6'd30, 6'd35, 6'd40};
-  localparam logic [SIGMA_W-1:0] SIGMA_RESET = SIGMA_W'(16'h1000);
-  localparam logic [LOG2_W-1:0] LOG2_XI1_RESET = LOG2_W'(20'h07000);
-
-  // REGISTER SELECT
-  typedef enum logic [4:0] {
-    SEL_UNMAPPED,
-    SEL_ID,
-    SEL_TIMESTAMP,
-    SEL_IRQ_LO,
-    SEL_IRQ_HI,
-    SEL_GUARD,
-    SEL_FB_TIMEOUT,
-    SEL_MAD_MAX,
-    SEL_VOD_MAX,
-    SEL_P0_MAX,
-    SEL_BLOCK_CAP,
-    SEL_FALLBACK_QP,
-    SEL_THRESH,
-    SEL_INITQP,
-    SEL_SIGMA,
-    SEL_XI2,
-    SEL_LOG2_XI1,
-    SEL_CTX_ADDR,
-    SEL_CTX_STATUS,
-    SEL_CTX_DATA,
-    SEL_SHADOW,
-    SEL_CTRL,
-    SEL_STATUS,
-    SEL_JOB_FRAME,
-    SEL_JOB_TIME,
-    SEL_ERROR,
-    SEL_ERROR_ENABLE,
-    SEL_LEDGER
-  } reg_sel_e;
-
+  // ACCESS
   typedef struct packed {
     reg_sel_e sel;
     logic [3:0] index;  // table entry, level, data word, shadow word or ledger field
@@ -143,6 +96,7 @@ module mrc_regs
     APB_SHADOW_DATA,
     APB_COMPLETE
   } apb_state_e;
+
 
   // ADDRESS DECODE
   function automatic access_t decode(input logic [15:2] address);
@@ -214,16 +168,6 @@ module mrc_regs
           default: result.sel = SEL_UNMAPPED;
         endcase
       end
-    end
-    return result;
-  endfunction
-
-  // BYTE MERGE
-  function automatic logic [31:0] byte_merge(
-      input logic [31:0] old_value, input logic [31:0] write_value, input logic [3:0] strobe);
-    logic [31:0] result;
-    for (int lane = 0; lane < 4; lane++) begin
-      result[lane*8+:8] = strobe[lane] ? write_value[lane*8+:8] : old_value[lane*8+:8];
     end
     return result;
   endfunction
@@ -364,7 +308,6 @@ module mrc_regs
 
   assign shadow_rdata = shadow_field(shadow_word[$bits(mrc_scfg_t)-1:0], access_q.index);
   assign shadow_merged = byte_merge(shadow_rdata, wdata_q, wstrb_q);
-
   // STREAM CONTROL
   logic [NUM_STREAMS-1:0] stream_enable;
   logic [NUM_STREAMS-1:0] stream_commit_pending;
@@ -373,7 +316,6 @@ module mrc_regs
   logic [NUM_STREAMS-1:0] stream_fe_ignored;
   logic ctrl_write;
   logic port_write;
-  logic [GUARD_W-1:0] guard_q;
 
   assign ctrl_write = write_fire && (access_q.sel == SEL_CTRL);
   assign port_write = shadow_write && (access_q.index == 4'd0) && wstrb_q[0];
@@ -384,7 +326,7 @@ module mrc_regs
       .clk                             (clk),
       .rst_n                           (rst_n),
       .regs_ctl_now                    (timestamp_q[CYCLES_W-1:0]),
-      .regs_ctl_guard_cycles           (CYCLES_W'(guard_q)),
+      .regs_ctl_guard_cycles           (regs_gcfg.min_frame_cycles),
       .regs_ctl_ctrl_write_valid       (ctrl_write),
       .regs_ctl_ctrl_write_stream      (STREAM_W'(access_q.stream)),
       .regs_ctl_ctrl_write_enable_valid(wstrb_q[0]),
@@ -425,301 +367,83 @@ module mrc_regs
       stream_commit_pending_next[access_q.stream];
 
   // GLOBAL REGISTERS
-  logic [GUARD_W-1:0] fb_timeout_q;
-  logic [MAD_W-1:0] mad_max_q;
-  logic [VOD_W-1:0] vod_max_q;
-  logic [P0_W-1:0] p0_max_q;
-  logic [CAP_W-1:0] block_cap_q;
-  logic [QP_W-1:0] fallback_qp_q;
-  logic [2:0][4:0][THRESH_W-1:0] thresh_q;
-  logic [5:0][QP_W-1:0] initqp_q;
-  logic [NUM_LEVELS-1:0][SIGMA_W-1:0] sigma_q;
-  logic [NUM_LEVELS-1:0][XI2_W-1:0] xi2_q;
-  logic [NUM_LEVELS-1:0][LOG2_W-1:0] log2_xi1_q;
+  logic [31:0] global_rdata;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      guard_q <= GUARD_RESET;
-      fb_timeout_q <= FB_TIMEOUT_RESET;
-      mad_max_q <= '1;
-      vod_max_q <= '1;
-      p0_max_q <= '1;
-      block_cap_q <= BLOCK_CAP_RESET;
-      fallback_qp_q <= FALLBACK_QP_RESET;
-      thresh_q <= THRESH_RESET;
-      initqp_q <= INITQP_RESET;
-      sigma_q <= {NUM_LEVELS{SIGMA_RESET}};
-      xi2_q <= '0;
-      log2_xi1_q <= {NUM_LEVELS{LOG2_XI1_RESET}};
-    end else if (write_fire) begin
-      case (access_q.sel)
-        SEL_GUARD: guard_q <= GUARD_W'(byte_merge(32'(guard_q), wdata_q, wstrb_q));
-        SEL_FB_TIMEOUT: fb_timeout_q <= GUARD_W'(byte_merge(32'(fb_timeout_q), wdata_q, wstrb_q));
-        SEL_MAD_MAX: mad_max_q <= MAD_W'(byte_merge(32'(mad_max_q), wdata_q, wstrb_q));
-        SEL_VOD_MAX: vod_max_q <= VOD_W'(byte_merge(32'(vod_max_q), wdata_q, wstrb_q));
-        SEL_P0_MAX: p0_max_q <= P0_W'(byte_merge(32'(p0_max_q), wdata_q, wstrb_q));
-        SEL_BLOCK_CAP: block_cap_q <= CAP_W'(byte_merge(32'(block_cap_q), wdata_q, wstrb_q));
-        SEL_FALLBACK_QP: fallback_qp_q <= QP_W'(byte_merge(32'(fallback_qp_q), wdata_q, wstrb_q));
-        SEL_THRESH: begin
-          for (int class_index = 0; class_index < 3; class_index++) begin
-            for (int entry = 0; entry < 5; entry++) begin
-              if (access_q.index == 4'(5 * class_index + entry)) begin
-                thresh_q[class_index][entry] <=
-                    THRESH_W'(byte_merge(32'(thresh_q[class_index][entry]), wdata_q, wstrb_q));
-              end
-            end
-          end
-        end
-        SEL_INITQP: begin
-          for (int entry = 0; entry < 6; entry++) begin
-            if (access_q.index == 4'(entry)) begin
-              initqp_q[entry] <= QP_W'(byte_merge(32'(initqp_q[entry]), wdata_q, wstrb_q));
-            end
-          end
-        end
-        SEL_SIGMA, SEL_XI2, SEL_LOG2_XI1: begin
-          for (int level = 0; level < NUM_LEVELS; level++) begin
-            if (access_q.index == 4'(level)) begin
-              if (access_q.sel == SEL_SIGMA) begin
-                sigma_q[level] <= SIGMA_W'(byte_merge(32'(sigma_q[level]), wdata_q, wstrb_q));
-              end
-              if (access_q.sel == SEL_XI2) begin
-                xi2_q[level] <= XI2_W'(byte_merge(32'(xi2_q[level]), wdata_q, wstrb_q));
-              end
-              if (access_q.sel == SEL_LOG2_XI1) begin
-                log2_xi1_q[level] <= LOG2_W'(byte_merge(32'(log2_xi1_q[level]), wdata_q, wstrb_q));
-              end
-            end
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_comb begin
-    regs_gcfg.min_frame_cycles = CYCLES_W'(guard_q);
-    regs_gcfg.fb_timeout = CYCLES_W'(fb_timeout_q);
-    regs_gcfg.mad_max = mad_max_q;
-    regs_gcfg.vod_max = vod_max_q;
-    regs_gcfg.p0_max = p0_max_q;
-    regs_gcfg.block_cap = block_cap_q;
-    regs_gcfg.fallback_qp = fallback_qp_q;
-    regs_gcfg.initqp_thresh = thresh_q;
-    regs_gcfg.initqp_qp = initqp_q;
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      regs_gcfg.def_model[level] = {sigma_q[level], xi2_q[level], log2_xi1_q[level]};
-    end
-  end
+  mrc_regs_global #(
+      .access_t(access_t)
+  ) u_global (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_fire  (write_fire),
+      .access_q    (access_q),
+      .wdata_q     (wdata_q),
+      .wstrb_q     (wstrb_q),
+      .global_rdata(global_rdata),
+      .regs_gcfg   (regs_gcfg)
+  );
 
   assign regs_timestamp = timestamp_q;
 
   // CONTEXT DEBUG WINDOW
-  // A write while a read is under way queues one more read of the latest
-  // address, so the request payload never changes while it is offered.
-  logic [BANK_W-1:0] ctx_bank_q;
-  logic [CTX_ADDR_W-1:0] ctx_word_q;
-  logic ctx_launch_q;
-  logic ctx_valid_q;
-  logic ctx_wait_q;
-  logic [BANK_W-1:0] ctx_request_bank_q;
-  logic [CTX_ADDR_W-1:0] ctx_request_word_q;
-  logic [WORD_W-1:0] ctx_data_q;
-  logic ctx_addr_write;
-  logic ctx_launch;
-  logic [31:0] ctx_addr_value;
-  logic [31:0] ctx_addr_merged;
+  logic [31:0] ctx_rdata;
 
-  assign ctx_addr_write = write_fire && (access_q.sel == SEL_CTX_ADDR);
-  assign ctx_launch = ctx_launch_q && !ctx_valid_q && !ctx_wait_q;
-  assign ctx_addr_value = {1'b0, ctx_bank_q, 15'b0, ctx_word_q};
-  assign ctx_addr_merged = byte_merge(ctx_addr_value, wdata_q, wstrb_q);
+  mrc_regs_ctx_dbg #(
+      .access_t(access_t)
+  ) u_ctx_dbg (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_fire         (write_fire),
+      .access_q           (access_q),
+      .wdata_q            (wdata_q),
+      .wstrb_q            (wstrb_q),
+      .ctx_rdata          (ctx_rdata),
+      .regs_ctx_dbg_valid (regs_ctx_dbg_valid),
+      .regs_ctx_dbg_bank  (regs_ctx_dbg_bank),
+      .regs_ctx_dbg_addr  (regs_ctx_dbg_addr),
+      .ctx_regs_dbg_ready (ctx_regs_dbg_ready),
+      .ctx_regs_dbg_rvalid(ctx_regs_dbg_rvalid),
+      .ctx_regs_dbg_rdata (ctx_regs_dbg_rdata)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_bank_q <= '0;
-      ctx_word_q <= '0;
-      ctx_launch_q <= 1'b0;
-      ctx_valid_q <= 1'b0;
-      ctx_wait_q <= 1'b0;
-      ctx_request_bank_q <= '0;
-      ctx_request_word_q <= '0;
-      ctx_data_q <= '0;
-    end else begin
-      if (ctx_addr_write) begin
-        ctx_bank_q <= ctx_addr_merged[30:28];
-        ctx_word_q <= ctx_addr_merged[CTX_ADDR_W-1:0];
-      end
+  // STATUS, ERROR BITS AND INTERRUPT
+  logic [31:0] status_rdata;
 
-      if (ctx_addr_write) begin
-        ctx_launch_q <= 1'b1;
-      end else if (ctx_launch) begin
-        ctx_launch_q <= 1'b0;
-      end
-
-      if (ctx_launch) begin
-        ctx_valid_q <= 1'b1;
-        ctx_request_bank_q <= ctx_bank_q;
-        ctx_request_word_q <= ctx_word_q;
-      end else if (ctx_valid_q && ctx_regs_dbg_ready) begin
-        ctx_valid_q <= 1'b0;
-      end
-
-      if (ctx_valid_q && ctx_regs_dbg_ready) begin
-        ctx_wait_q <= 1'b1;
-      end else if (ctx_regs_dbg_rvalid) begin
-        ctx_wait_q <= 1'b0;
-      end
-
-      if (ctx_wait_q && ctx_regs_dbg_rvalid) begin
-        ctx_data_q <= ctx_regs_dbg_rdata;
-      end
-    end
-  end
-
-  assign regs_ctx_dbg_valid = ctx_valid_q;
-  assign regs_ctx_dbg_bank  = mrc_bank_e'(ctx_request_bank_q);
-  assign regs_ctx_dbg_addr  = ctx_request_word_q;
-
-  // PER-STREAM STATUS
-  logic [NUM_STREAMS-1:0] job_valid_q;
-  logic [NUM_STREAMS-1:0][FRAME_W-1:0] job_frame_q;
-  logic [NUM_STREAMS-1:0][TIME_W-1:0] job_time_q;
-  logic [NUM_STREAMS-1:0][ERR_COUNT-1:0] error_q;
-  logic [NUM_STREAMS-1:0][ERR_COUNT-1:0] error_enable_q;
-  logic [NUM_STREAMS-1:0][ERR_COUNT-1:0] error_event_q;
-  logic [NUM_STREAMS-1:0] stream_irq;
-  logic host_irq_q;
-
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
-
-    logic access_hit;
-    logic job_done_hit;
-    logic [ERR_COUNT-1:0] error_event;
-    logic [ERR_COUNT-1:0] error_clear;
-
-    assign access_hit = (access_q.stream == INDEX_W'(s));
-    assign job_done_hit = alloc_regs_job_done_valid && (alloc_regs_job_done_stream == STREAM_W'(s));
-
-    always_comb begin
-      for (int bit_index = 0; bit_index < ERR_COUNT; bit_index++) begin
-        error_event[bit_index] = arb_regs_err[bit_index][s] || blk_regs_err[bit_index][s] ||
-            ledger_regs_err[bit_index][s];
-      end
-      error_event[ERR_FE_IGNORED] = error_event[ERR_FE_IGNORED] || stream_fe_ignored[s];
-    end
-
-    assign error_clear = (write_fire && (access_q.sel == SEL_ERROR) && access_hit) ?
-        ERR_COUNT'(byte_merge(
-        '0, wdata_q, wstrb_q
-    )) : '0;
-
-    // JOB COMPLETION
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        job_valid_q[s] <= 1'b0;
-      end else if (job_done_hit) begin
-        job_valid_q[s] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (job_done_hit) begin
-        job_frame_q[s] <= alloc_regs_job_done_frame;
-        job_time_q[s]  <= timestamp_q;
-      end
-    end
-
-    // ERROR BITS
-    // Events are registered once before they reach the W1C bits, so an event
-    // and a clear of one bit in one cycle leave the bit set.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        error_event_q[s] <= '0;
-        error_q[s] <= '0;
-        error_enable_q[s] <= '0;
-      end else begin
-        error_event_q[s] <= error_event;
-        error_q[s] <= (error_q[s] & ~error_clear) | error_event_q[s];
-        if (write_fire && (access_q.sel == SEL_ERROR_ENABLE) && access_hit) begin
-          error_enable_q[s] <= ERR_COUNT'(byte_merge(32'(error_enable_q[s]), wdata_q, wstrb_q));
-        end
-      end
-    end
-
-    assign stream_irq[s] = |(error_q[s] & error_enable_q[s]);
-
-  end
-
-  // INTERRUPT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_irq_q <= 1'b0;
-    end else begin
-      host_irq_q <= |stream_irq;
-    end
-  end
-
-  assign mrc_host_irq = host_irq_q;
+  mrc_regs_status #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .access_t   (access_t)
+  ) u_status (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .write_fire                (write_fire),
+      .access_q                  (access_q),
+      .wdata_q                   (wdata_q),
+      .wstrb_q                   (wstrb_q),
+      .timestamp_q               (timestamp_q),
+      .status_rdata              (status_rdata),
+      .alloc_regs_job_done_valid (alloc_regs_job_done_valid),
+      .alloc_regs_job_done_stream(alloc_regs_job_done_stream),
+      .alloc_regs_job_done_frame (alloc_regs_job_done_frame),
+      .arb_regs_err              (arb_regs_err),
+      .blk_regs_err              (blk_regs_err),
+      .ledger_regs_err           (ledger_regs_err),
+      .stream_fe_ignored         (stream_fe_ignored),
+      .mrc_host_irq              (mrc_host_irq)
+  );
 
   // READ DATA
-  logic [63:0] irq_summary;
-
-  assign irq_summary = 64'(stream_irq);
-
   always_comb begin
     local_rdata = '0;
     case (access_q.sel)
+
       SEL_ID: local_rdata = ID_VALUE;
       // The read returns TIMESTAMP of its acceptance cycle, one after this one.
       SEL_TIMESTAMP: local_rdata = timestamp_q + TIME_W'(1);
-      SEL_IRQ_LO: local_rdata = irq_summary[31:0];
-      SEL_IRQ_HI: local_rdata = irq_summary[63:32];
-      SEL_GUARD: local_rdata = 32'(guard_q);
-      SEL_FB_TIMEOUT: local_rdata = 32'(fb_timeout_q);
-      SEL_MAD_MAX: local_rdata = 32'(mad_max_q);
-      SEL_VOD_MAX: local_rdata = 32'(vod_max_q);
-      SEL_P0_MAX: local_rdata = 32'(p0_max_q);
-      SEL_BLOCK_CAP: local_rdata = 32'(block_cap_q);
-      SEL_FALLBACK_QP: local_rdata = 32'(fallback_qp_q);
-      SEL_THRESH: begin
-        for (int class_index = 0; class_index < 3; class_index++) begin
-          for (int entry = 0; entry < 5; entry++) begin
-            if (access_q.index == 4'(5 * class_index + entry)) begin
-              local_rdata = 32'(thresh_q[class_index][entry]);
-            end
-          end
-        end
-      end
-      SEL_INITQP: begin
-        for (int entry = 0; entry < 6; entry++) begin
-          if (access_q.index == 4'(entry)) begin
-            local_rdata = 32'(initqp_q[entry]);
-          end
-        end
-      end
-      SEL_SIGMA, SEL_XI2, SEL_LOG2_XI1: begin
-        for (int level = 0; level < NUM_LEVELS; level++) begin
-          if (access_q.index == 4'(level)) begin
-            if (access_q.sel == SEL_SIGMA) begin
-              local_rdata = 32'(sigma_q[level]);
-            end else if (access_q.sel == SEL_XI2) begin
-              local_rdata = 32'(xi2_q[level]);
-            end else begin
-              local_rdata = 32'(log2_xi1_q[level]);
-            end
-          end
-        end
-      end
-      SEL_CTX_ADDR: local_rdata = ctx_addr_value;
-      SEL_CTX_STATUS: local_rdata = 32'(ctx_launch_q || ctx_valid_q || ctx_wait_q);
-      SEL_CTX_DATA: begin
-        for (int word = 0; word < DATA_WORDS; word++) begin
-          if (access_q.index == 4'(word)) begin
-            local_rdata = ctx_data_q[word*32+:32];
-          end
-        end
-      end
+      SEL_IRQ_LO, SEL_IRQ_HI, SEL_JOB_FRAME, SEL_JOB_TIME, SEL_ERROR, SEL_ERROR_ENABLE:
+      local_rdata = status_rdata;
+      SEL_GUARD, SEL_FB_TIMEOUT, SEL_MAD_MAX, SEL_VOD_MAX, SEL_P0_MAX, SEL_BLOCK_CAP,
+          SEL_FALLBACK_QP, SEL_THRESH, SEL_INITQP, SEL_SIGMA, SEL_XI2, SEL_LOG2_XI1:
+      local_rdata = global_rdata;
+      SEL_CTX_ADDR, SEL_CTX_STATUS, SEL_CTX_DATA: local_rdata = ctx_rdata;
       SEL_CTRL: begin
         local_rdata[0] = stream_enable[access_q.stream];
         local_rdata[2] = stream_commit_pending[access_q.stream];
@@ -729,15 +453,6 @@ module mrc_regs
         local_rdata[6:4]   = regs_stream_gen[access_q.stream];
         local_rdata[31:16] = regs_stream_frame[access_q.stream];
       end
-      SEL_JOB_FRAME: begin
-        local_rdata[31] = job_valid_q[access_q.stream];
-        local_rdata[FRAME_W-1:0] = job_valid_q[access_q.stream] ? job_frame_q[access_q.stream] : '0;
-      end
-      SEL_JOB_TIME: begin
-        local_rdata = job_valid_q[access_q.stream] ? job_time_q[access_q.stream] : '0;
-      end
-      SEL_ERROR: local_rdata = 32'(error_q[access_q.stream]);
-      SEL_ERROR_ENABLE: local_rdata = 32'(error_enable_q[access_q.stream]);
       default: ;
     endcase
   end
@@ -847,6 +562,6 @@ module mrc_regs
   logic unused_bits;
   assign unused_bits = ^{apb_pprot, apb_paddr[1:0], alloc_regs_shadow_stream, shadow_word[WORD_W-1:$bits(
       mrc_scfg_t
-  )], ctx_addr_merged[31], ctx_addr_merged[27:CTX_ADDR_W]};
+  )]};
 
 endmodule
