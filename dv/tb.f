@@ -1,5 +1,6 @@
 -f rtl/mrc.f
 -f dv/macros.f
+dv/checkers/mrc_checker_arm.sv
 dv/checkers/mrc_fifo_checker.sv
 dv/checkers/mrc_ram_checker.sv
 dv/checkers/mrc_arb_checker.sv

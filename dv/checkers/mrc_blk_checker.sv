@@ -33,17 +33,13 @@ module mrc_blk_checker
     input logic                         wr_pending_q
 );
 
-  // Assertions start one cycle after reset release, because at the release
-  // edge the sampled values still come from reset.
   logic armed_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-    end else begin
-      armed_q <= 1'b1;
-    end
-  end
+  mrc_checker_arm u_arm (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .armed_q(armed_q)
+  );
 
   logic [6:0] issue_addr;
 

@@ -44,17 +44,13 @@ module mrc_fit_checker
     input logic                                        start_level_write
 );
 
-  // Assertions start one cycle after reset release, because at the release
-  // edge the sampled values still come from reset.
   logic armed_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-    end else begin
-      armed_q <= 1'b1;
-    end
-  end
+  mrc_checker_arm u_arm (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .armed_q(armed_q)
+  );
 
   localparam int unsigned ORDER_DEPTH = 256;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);

@@ -11,6 +11,7 @@ rtl/mrc_blk_ratio.sv
 rtl/mrc_blk_target.sv
 rtl/mrc_blk_writeback.sv
 rtl/mrc_blk.sv
+dv/checkers/mrc_checker_arm.sv
 dv/checkers/mrc_blk_checker.sv
 dv/unit/blk/mrc_blk_golden_pkg.sv
 dv/unit/blk/mrc_blk_tb.sv
