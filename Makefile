@@ -18,6 +18,7 @@ KNOWN_ISSUES := dv/tests/known_issues
 UNIT_TB_TOP := mrc_leaf_tb
 UNIT_TB_LIST := dv/tests/unit/unit.f
 UNIT_TEST_LIST := dv/tests/unit/list
+BENCHES := blk sqrt div fit
 RUN_TESTS := python3 dv/run_tests.py
 JOBS ?= 2
 TEST_TIMEOUT ?= 1800
@@ -46,12 +47,13 @@ MODEL_CFLAGS := -O2 -fPIC
 
 include tools/tools.mk
 
-.PHONY: help lint lint-verilator lint-slang test test-unit test-top test-verilator \
+.PHONY: help lint lint-verilator lint-slang test test-unit test-bench test-top test-verilator \
   test-verilator-unit test-verilator-top coverage elab synth mutants formal formal-arb formal-ledger clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
-	@echo "make test            unit and top-level tests in the simulator"
+	@echo "make test            unit tests, the testbenches of dv/unit and top-level tests"
+	@echo "                     in the simulator"
 	@echo "make test-verilator  the same tests built with Verilator"
 	@echo "make coverage        line and branch coverage of the RTL and the test plan's"
 	@echo "                     cover points over the top-level list, built with Verilator"
@@ -79,13 +81,26 @@ lint-slang:
 # Each suite builds once, then runs every listed test from that build.
 model_sources = $(shell cat $(MODEL_LIST))
 
-test: test-unit test-top
+test: test-unit test-bench test-top
 
 test-unit: $(UNIT_TB_LIST) $(UNIT_TEST_LIST)
 	$(RUN_TESTS) --suite unit --list $(UNIT_TEST_LIST) --logs $(BUILD_DIR)/test/unit \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --build "$(call sim_build,$(UNIT_TB_LIST),$(UNIT_TB_TOP),)" \
 	  --run "$(call sim_run,$(UNIT_TB_LIST),$(UNIT_TB_TOP),)"
+
+# Each testbench of dv/unit has its own top and file list, and its own list of seeds.
+bench_targets := $(addprefix test-bench-,$(BENCHES))
+
+.PHONY: $(bench_targets)
+
+test-bench: $(bench_targets)
+
+$(bench_targets): test-bench-%:
+	$(RUN_TESTS) --suite $* --list dv/unit/$*/list --logs $(BUILD_DIR)/test/$* \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build "$(call sim_build,dv/unit/$*/$*.f,mrc_$*_tb,)" \
+	  --run "$(call sim_run,dv/unit/$*/$*.f,mrc_$*_tb,)"
 
 test-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	$(RUN_TESTS) --suite top --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) \
@@ -180,9 +195,7 @@ mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --plusarg-option "+random_start=$(SIM_RANDOM_START)" \
 	  $(call mutant_suite,top,$(TB_LIST),$(TB_TOP),$(model_sources)) \
-	  $(call mutant_suite,blk,dv/unit/blk/blk.f,mrc_blk_tb,) \
-	  $(call mutant_suite,sqrt,dv/unit/sqrt/sqrt.f,mrc_sqrt_tb,) \
-	  $(call mutant_suite,div,dv/unit/div/div.f,mrc_div_tb,)
+	  $(foreach bench,$(BENCHES),$(call mutant_suite,$(bench),dv/unit/$(bench)/$(bench).f,mrc_$(bench)_tb,))
 
 # FORMAL
 # SymbiYosys resolves the files of a proof from the working directory, so
