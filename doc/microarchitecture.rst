@@ -49,6 +49,13 @@ Units
      - stream start, intra-period, HGOP and level budgets, frame targets,
        frame QPs and records
 
+``mrc_regs`` keeps the APB sequence, the address decode, the shadow RAM path
+and the read mux. The global registers (``mrc_regs_global``), the context
+debug window (``mrc_regs_ctx_dbg``), the per-stream status with the error bits
+and interrupt (``mrc_regs_status``) and the stream control
+(``mrc_stream_ctl``) are modules of their own. Each of the first three gives
+the read word of its own registers.
+
 Common signals
 --------------
 
@@ -253,6 +260,29 @@ the cycle n cycles after the issue cycle (stage 0). Every stage does at most
 one add or one multiply, and a leading-one scan that feeds a shift has a
 stage of its own. A multiply wider than 18 x 18 is split into partial
 products that are summed in the next stage.
+
+``mrc_blk`` holds the stage valids and the slot numbers of the requests in
+flight. The stages are split into four modules, and each keeps the in-flight
+table it writes and reads it out for the later stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - stages
+     - tables
+   * - ``mrc_blk_stats``
+     - 0 to 5, with the stage 6 registers
+     - request (8 entries), record (4)
+   * - ``mrc_blk_ratio``
+     - 6 to 10, with the shared divider
+     - SumC + C, QP keys
+   * - ``mrc_blk_target``
+     - 11 to 17
+     - targets
+   * - ``mrc_blk_writeback``
+     - 18 to 22
+     - none
 
 .. list-table::
    :header-rows: 1
