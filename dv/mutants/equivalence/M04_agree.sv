@@ -88,7 +88,7 @@ module mrc_blk_m04_agree
 
 endmodule
 
-bind mrc_blk mrc_blk_m04_agree u_m04_agree (
+bind mrc_blk_stats mrc_blk_m04_agree u_m04_agree (
     .clk             (clk),
     .rst_n           (rst_n),
     .stage_valid_q   (stage_valid_q),

@@ -38,7 +38,7 @@ module mrc_blk_m09_agree
 
 endmodule
 
-bind mrc_blk mrc_blk_m09_agree u_m09_agree (
+bind mrc_blk_ratio mrc_blk_m09_agree u_m09_agree (
     .clk          (clk),
     .rst_n        (rst_n),
     .stage_valid_q(stage_valid_q),
