@@ -16,7 +16,7 @@ module mrc_fit_log
 
     // Newest entry at the end of each regressor pass
     input logic               entry_valid,
-    input logic               entry_first,  // pass of the stored sigma
+    input logic               entry_first,  // pass of the old sigma
     input logic [    Z_W-1:0] entry_z,
     input logic [FIT_S_W-1:0] entry_bits,
 
@@ -120,7 +120,7 @@ module mrc_fit_log
   assign log2_xi1 = log2_xi1_q;
 
   // NEWEST ENTRY
-  // The first pass takes Z with the stored sigma, the last with the fitted one.
+  // The first pass takes Z with the old sigma, the last with the fitted one.
   logic [Z_W-1:0] z_kept_q;
   logic [Z_W-1:0] z_fitted_q;
   logic [FIT_S_W-1:0] bits_q;
