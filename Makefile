@@ -47,13 +47,13 @@ MODEL_CFLAGS := -O2 -fPIC
 
 include tools/tools.mk
 
-.PHONY: help lint lint-verilator lint-slang test test-unit test-bench test-top test-verilator \
+.PHONY: help lint lint-verilator lint-slang test test-model test-unit test-bench test-top test-verilator \
   test-verilator-unit test-verilator-top coverage elab synth mutants formal formal-arb formal-ledger clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
-	@echo "make test            unit tests, the testbenches of dv/unit and top-level tests"
-	@echo "                     in the simulator"
+	@echo "make test            the model self-test, unit tests, the testbenches of dv/unit"
+	@echo "                     and top-level tests in the simulator"
 	@echo "make test-verilator  the same tests built with Verilator"
 	@echo "make coverage        line and branch coverage of the RTL and the test plan's"
 	@echo "                     cover points over the top-level list, built with Verilator"
@@ -81,7 +81,11 @@ lint-slang:
 # Each suite builds once, then runs every listed test from that build.
 model_sources = $(shell cat $(MODEL_LIST))
 
-test: test-unit test-bench test-top
+test: test-model test-unit test-bench test-top
+
+# The reference model's own self-test, built as C and as C++.
+test-model:
+	$(MAKE) -C dv/model/test BUILD=$(abspath $(BUILD_DIR))/model-selftest
 
 test-unit: $(UNIT_TB_LIST) $(UNIT_TEST_LIST)
 	$(RUN_TESTS) --suite unit --list $(UNIT_TEST_LIST) --logs $(BUILD_DIR)/test/unit \
