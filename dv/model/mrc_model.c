@@ -25,6 +25,8 @@ enum {
 
 #define NO_CYCLE (-1LL)
 #define ALLOC_LIMIT ((1LL << 20) - 1)
+#define EPOCH_SHIFT 11  // an epoch is 2,048 cycles of TIMESTAMP
+#define ENTRY_AGE_EPOCHS 8
 
 enum { STATE_DISABLED = 0, STATE_STARTING = 1, STATE_ACTIVE = 2, STATE_FLUSHING = 3 };
 
@@ -214,6 +216,7 @@ typedef struct {
   int64_t alloc;
   int qp, status, twin_qp;
   int bound, tag, retired;
+  long long death;
 } request_entry;
 
 typedef struct {
@@ -631,6 +634,25 @@ static ledger_frame* open_frame(stream_state* s, uint64_t frame) {
   return NULL;
 }
 
+// ENTRY AGE
+// Cycles are TIMESTAMP values, and 2^32 is a multiple of 16 epochs, so the
+// epochs compared modulo 16 in the specification can be taken in full here.
+static long long epoch_first_cycle(long long cycle, int epochs_later) {
+  return ((cycle >> EPOCH_SHIFT) + epochs_later) << EPOCH_SHIFT;
+}
+
+static long long entry_death(long long accepted) {
+  return epoch_first_cycle(accepted, ENTRY_AGE_EPOCHS);
+}
+
+// The flush waits for the epoch in which every entry accepted before it is
+// dead, as well as for the guard.
+static long long flush_end(long long flushed) {
+  long long guard_end = flushed + model.regs.guard_cycles;
+  long long epoch_end = epoch_first_cycle(flushed, ENTRY_AGE_EPOCHS);
+  return guard_end > epoch_end ? guard_end : epoch_end;
+}
+
 // STREAM STATES
 static void start_stream(stream_state* s, long long cycle) {
   int index = (int)(s - model.streams);
@@ -683,14 +705,15 @@ static void start_stream(stream_state* s, long long cycle) {
 static void enter_flush(stream_state* s, long long cycle) {
   s->state = STATE_FLUSHING;
   s->state_since = cycle;
-  s->next_change = cycle + model.regs.guard_cycles;
+  s->next_change = flush_end(cycle);
   s->generation++;
   memset(s->frames, 0, sizeof(s->frames));
   s->inflight = 0;
   s->commit_pending = 0;
   s->commit_carried = 0;
   if (cycle <= s->job_pending_until) s->job_frame_uncertain = 1;
-  trace(s, cycle, "FLUSHING generation %llu", (unsigned long long)s->generation);
+  trace(s, cycle, "FLUSHING generation %llu until %lld", (unsigned long long)s->generation,
+        s->next_change);
   refresh(s, cycle);
 }
 
@@ -1528,6 +1551,7 @@ int mrcm_request(long long cycle, int port, int stream, int frame, int block, in
   request_entry* entry = new_request();
   int id = model.request_count - 1;
   entry->cycle = cycle;
+  entry->death = entry_death(cycle);
   entry->port = port;
   entry->stream = stream & 63;
   entry->frame = frame & 0xFFFF;
@@ -1592,7 +1616,18 @@ int mrcm_request(long long cycle, int port, int stream, int frame, int block, in
   return id;
 }
 
-void mrcm_response(int port, int id, int tag) {
+// The entry that holds a tag index in a cycle, or -1. A dead entry gives its
+// index up, whether or not its feedback ever comes.
+static int live_entry(int port, int index, long long cycle) {
+  int id = model.live[port][index];
+  if (id >= 0 && cycle >= model.requests[id].death) {
+    model.live[port][index] = -1;
+    id = -1;
+  }
+  return id;
+}
+
+void mrcm_response(long long cycle, int port, int id, int tag) {
   if (id < 0 || id >= model.request_count) {
     fault("response for unknown request id %d", id);
     return;
@@ -1602,9 +1637,10 @@ void mrcm_response(int port, int id, int tag) {
   if (port != entry->port) fault("request %d answered on port %d, sent on %d", id, port, entry->port);
   if (entry->bound) fault("request %d answered twice", id);
   if (port < 0 || port >= MAX_PORTS) return;
-  if (model.live[port][index] >= 0)
-    fault("tag %03x on port %d given to request %d while request %d holds it", tag & 0xFFF, port,
-          id, model.live[port][index]);
+  int holder = live_entry(port, index, cycle);
+  if (holder >= 0)
+    fault("tag %03x on port %d given to request %d at %lld while request %d holds it until %lld",
+          tag & 0xFFF, port, id, cycle, holder, model.requests[holder].death);
   entry->bound = 1;
   entry->tag = tag & 0xFFF;
   model.live[port][index] = id;
@@ -1618,7 +1654,7 @@ void mrcm_feedback(long long cycle, int port, int tag, int stream, int frame, in
     return;
   }
   int index = tag & (TAG_SLOTS - 1);
-  int id = model.live[port][index];
+  int id = live_entry(port, index, cycle);
   request_entry* entry = id >= 0 ? &model.requests[id] : NULL;
   int matches = entry && entry->tag == (tag & 0xFFF) && entry->stream == (stream & 63) &&
                 entry->frame == (frame & 0xFFFF) && entry->block == (block & 0x3FFFF);
@@ -1950,6 +1986,21 @@ int mrcm_frame_target(int stream, int frame, long long* target) {
 }
 
 int mrcm_protocol_faults(void) { return model.faults; }
+
+long long mrcm_active_cycle(int stream) {
+  if (stream < 0 || stream >= model.num_streams) return NO_CYCLE;
+  const stream_state* s = &model.streams[stream];
+  switch (s->state) {
+    case STATE_ACTIVE:
+      return s->state_since;
+    case STATE_STARTING:
+      return s->next_change;
+    case STATE_FLUSHING:
+      return s->ctrl_enable ? s->next_change + model.regs.guard_cycles : NO_CYCLE;
+    default:
+      return NO_CYCLE;
+  }
+}
 
 void mrcm_dump_stream(int stream) {
   if (stream < 0 || stream >= model.num_streams) return;

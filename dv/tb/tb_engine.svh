@@ -201,7 +201,7 @@ function automatic void observe_response(int p, longint ended);
   item.responded = 1'b1;
   item.tag = int'(rsp.tag);
   item.rsp_qp = int'(rsp.qp);
-  mrcm_response(p, item.id, item.tag);
+  mrcm_response(ended, p, item.id, item.tag);
   if (twin_check && item.exp_status <= STATUS_CLAMPED) compare_twin(item);
   stream_outstanding[item.stream]--;
   status_seen[item.exp_status & 7]++;
