@@ -114,7 +114,7 @@ module tb;
   block_item held_queue[NUM_PORTS][$];
   feedback_item extra_queue[NUM_PORTS][$];
   feedback_item port_feedback[NUM_PORTS];
-  bit tag_live[NUM_PORTS][TAG_COUNT];
+  block_item tag_holder[NUM_PORTS][TAG_COUNT];  // last response given the tag
   longint head_valid_cycle[NUM_PORTS];
 
   // STREAM STATE
@@ -135,6 +135,7 @@ module tb;
   bit stream_had_fe[NUM_STREAMS];
   longint stream_last_fe[NUM_STREAMS];
   longint stream_active_cycle[NUM_STREAMS];
+  bit stream_feedback_lost[NUM_STREAMS];  // every feedback of the stream is dropped
   longint qp_log[NUM_STREAMS][$];
 
   typedef struct {

@@ -23,7 +23,7 @@ function automatic void clear_traffic();
     extra_queue[p].delete();
     port_burst_left[p] = 0;
     head_valid_cycle[p] = -1;
-    for (int t = 0; t < TAG_COUNT; t++) tag_live[p][t] = 1'b0;
+    for (int t = 0; t < TAG_COUNT; t++) tag_holder[p][t] = null;
   end
   for (int s = 0; s < NUM_STREAMS; s++) begin
     stream_traffic[s] = 1'b0;
@@ -31,6 +31,7 @@ function automatic void clear_traffic();
     stream_fe_wait[s] = 1'b0;
     stream_had_fe[s] = 1'b0;
     stream_frames_left[s] = 0;
+    stream_feedback_lost[s] = 1'b0;
   end
   fe_mode = FE_OFF;
   fe_directed_pending = 1'b0;
@@ -54,6 +55,19 @@ function automatic void compare_twin(block_item item);
   end
   twin_compared++;
   if (item.rsp_qp - twin > 1 || twin - item.rsp_qp > 1) twin_outside++;
+endfunction
+
+// LEDGER ENTRY AGE
+// TIMESTAMP bits [31:11] are the epoch, and an entry dies in the first cycle of the eighth epoch
+// after its request's acceptance.
+function automatic longint entry_death(longint accepted);
+  return ((accepted >> 11) + 8) << 11;
+endfunction
+
+// A tag is live from its response until its feedback is sent or its entry dies.
+function automatic bit tag_is_live(int p, int t, longint at);
+  if (tag_holder[p][t] == null) return 1'b0;
+  return at < entry_death(tag_holder[p][t].accept_cycle);
 endfunction
 
 // OBSERVE: FRAME END
@@ -95,6 +109,7 @@ function automatic void observe_request(int p, longint ended);
   item.exp_status = status;
   item.accept_cycle = ended;
   item.fb_due = ended + port_fb_offset[p];
+  if (stream_feedback_lost[item.stream]) item.fb_action = FB_DROP;
   foreach (feedback_rules[k]) begin
     if (feedback_rules[k].stream == item.stream && feedback_rules[k].frame == item.frame &&
         feedback_rules[k].block == item.block) begin
@@ -120,7 +135,7 @@ function automatic void observe_feedback(int p, longint ended);
   port_feedback[p] = null;
   mrcm_feedback(ended, p, fb.tag, fb.stream, fb.frame, fb.block, fb.bits);
   if (fb.source != null) begin
-    tag_live[p][fb.tag] = 1'b0;
+    if (tag_holder[p][fb.tag] == fb.source) tag_holder[p][fb.tag] = null;
     fb.source.fb_accept_cycle = ended;
     frame_bits[fb.stream][fb.frame] += fb.bits;
   end
@@ -193,11 +208,11 @@ function automatic void observe_response(int p, longint ended);
                             rsp.qp, rsp.status, item.stream, item.frame, item.block, item.exp_qp,
                             item.exp_status));
   end
-  if (tag_live[p][rsp.tag]) begin
-    note_mismatch($sformatf("port %0d: tag 0x%03h given again while its entry waits for feedback",
-                            p, rsp.tag));
+  if (tag_is_live(p, int'(rsp.tag), ended)) begin
+    note_mismatch($sformatf("port %0d: tag 0x%03h given again while its entry is live until @%0d",
+                            p, rsp.tag, entry_death(tag_holder[p][rsp.tag].accept_cycle)));
   end
-  tag_live[p][rsp.tag] = 1'b1;
+  tag_holder[p][rsp.tag] = item;
   item.responded = 1'b1;
   item.tag = int'(rsp.tag);
   item.rsp_qp = int'(rsp.qp);
