@@ -213,6 +213,7 @@ module tb;
   `include "tests_rate.svh"
   `include "tests_regs.svh"
   `include "tests_coverage.svh"
+  `include "tests_ledger_age.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -261,6 +262,9 @@ module tb;
       "full_fifos": test_full_fifos();
       "budget_limits": test_budget_limits();
       "long_fit": test_long_fit();
+      "age_edges": test_age_edges();
+      "flush_generations": test_flush_generations();
+      "lost_feedback": test_lost_feedback();
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end
