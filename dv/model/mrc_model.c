@@ -25,8 +25,8 @@ enum {
 
 #define NO_CYCLE (-1LL)
 #define ALLOC_LIMIT ((1LL << 20) - 1)
-#define EPOCH_SHIFT 11  // an epoch is 2,048 cycles of TIMESTAMP
-#define ENTRY_AGE_EPOCHS 8
+#define AGE_GROUP_SHIFT 5  // a port's requests age in groups of 32
+#define ENTRY_AGE_GROUPS 10
 
 enum { STATE_DISABLED = 0, STATE_STARTING = 1, STATE_ACTIVE = 2, STATE_FLUSHING = 3 };
 
@@ -216,7 +216,8 @@ typedef struct {
   int64_t alloc;
   int qp, status, twin_qp;
   int bound, tag, retired;
-  long long death;
+  long long port_number;   // requests its port accepted before it since reset
+  long long death_number;  // the port's request whose acceptance ends its entry
 } request_entry;
 
 typedef struct {
@@ -236,6 +237,7 @@ static struct {
   stream_state streams[MAX_STREAMS];
   request_entry* requests;
   int request_count, request_capacity;
+  long long port_requests[MAX_PORTS];
   int live[MAX_PORTS][TAG_SLOTS];
   watch global_words[GLOBAL_WORD_COUNT];
   int faults;
@@ -635,22 +637,11 @@ static ledger_frame* open_frame(stream_state* s, uint64_t frame) {
 }
 
 // ENTRY AGE
-// Cycles are TIMESTAMP values, and 2^32 is a multiple of 16 epochs, so the
-// epochs compared modulo 16 in the specification can be taken in full here.
-static long long epoch_first_cycle(long long cycle, int epochs_later) {
-  return ((cycle >> EPOCH_SHIFT) + epochs_later) << EPOCH_SHIFT;
-}
-
-static long long entry_death(long long accepted) {
-  return epoch_first_cycle(accepted, ENTRY_AGE_EPOCHS);
-}
-
-// The flush waits for the epoch in which every entry accepted before it is
-// dead, as well as for the guard.
-static long long flush_end(long long flushed) {
-  long long guard_end = flushed + model.regs.guard_cycles;
-  long long epoch_end = epoch_first_cycle(flushed, ENTRY_AGE_EPOCHS);
-  return guard_end > epoch_end ? guard_end : epoch_end;
+// Each port numbers its accepted requests, gated ones included, and the entry
+// of request n dies when the port accepts the first request of age group
+// floor(n / 32) + 10.
+static long long entry_death(long long port_number) {
+  return ((port_number >> AGE_GROUP_SHIFT) + ENTRY_AGE_GROUPS) << AGE_GROUP_SHIFT;
 }
 
 // STREAM STATES
@@ -705,15 +696,14 @@ static void start_stream(stream_state* s, long long cycle) {
 static void enter_flush(stream_state* s, long long cycle) {
   s->state = STATE_FLUSHING;
   s->state_since = cycle;
-  s->next_change = flush_end(cycle);
+  s->next_change = cycle + model.regs.guard_cycles;
   s->generation++;
   memset(s->frames, 0, sizeof(s->frames));
   s->inflight = 0;
   s->commit_pending = 0;
   s->commit_carried = 0;
-  if (cycle <= s->job_pending_until) s->job_frame_uncertain = 1;
-  trace(s, cycle, "FLUSHING generation %llu until %lld", (unsigned long long)s->generation,
-        s->next_change);
+  s->job_frame_uncertain = 1;
+  trace(s, cycle, "FLUSHING generation %llu", (unsigned long long)s->generation);
   refresh(s, cycle);
 }
 
@@ -1551,7 +1541,6 @@ int mrcm_request(long long cycle, int port, int stream, int frame, int block, in
   request_entry* entry = new_request();
   int id = model.request_count - 1;
   entry->cycle = cycle;
-  entry->death = entry_death(cycle);
   entry->port = port;
   entry->stream = stream & 63;
   entry->frame = frame & 0xFFFF;
@@ -1560,7 +1549,13 @@ int mrcm_request(long long cycle, int port, int stream, int frame, int block, in
   entry->vod = (uint32_t)vod & 0xFFFFFF;
   entry->p0 = (uint32_t)p0 & 0xFF;
   entry->tag = -1;
-  if (port < 0 || port >= model.num_ports) fault("request on port %d", port);
+  if (port < 0 || port >= model.num_ports) {
+    fault("request on port %d", port);
+    entry->death_number = NO_CYCLE;
+  } else {
+    entry->port_number = model.port_requests[port]++;
+    entry->death_number = entry_death(entry->port_number);
+  }
 
   if (entry->stream >= model.num_streams) {
     entry->status = STATUS_STREAM;
@@ -1616,18 +1611,19 @@ int mrcm_request(long long cycle, int port, int stream, int frame, int block, in
   return id;
 }
 
-// The entry that holds a tag index in a cycle, or -1. A dead entry gives its
-// index up, whether or not its feedback ever comes.
-static int live_entry(int port, int index, long long cycle) {
+// The entry that holds a tag index, or -1. An entry is dead from the
+// acceptance of its port's request death_number on, and gives its index up
+// whether or not its feedback ever comes.
+static int live_entry(int port, int index) {
   int id = model.live[port][index];
-  if (id >= 0 && cycle >= model.requests[id].death) {
+  if (id >= 0 && model.port_requests[port] > model.requests[id].death_number) {
     model.live[port][index] = -1;
     id = -1;
   }
   return id;
 }
 
-void mrcm_response(long long cycle, int port, int id, int tag) {
+void mrcm_response(int port, int id, int tag) {
   if (id < 0 || id >= model.request_count) {
     fault("response for unknown request id %d", id);
     return;
@@ -1637,10 +1633,10 @@ void mrcm_response(long long cycle, int port, int id, int tag) {
   if (port != entry->port) fault("request %d answered on port %d, sent on %d", id, port, entry->port);
   if (entry->bound) fault("request %d answered twice", id);
   if (port < 0 || port >= MAX_PORTS) return;
-  int holder = live_entry(port, index, cycle);
+  int holder = live_entry(port, index);
   if (holder >= 0)
-    fault("tag %03x on port %d given to request %d at %lld while request %d holds it until %lld",
-          tag & 0xFFF, port, id, cycle, holder, model.requests[holder].death);
+    fault("tag %03x on port %d given to request %d while request %d holds it", tag & 0xFFF, port,
+          id, holder);
   entry->bound = 1;
   entry->tag = tag & 0xFFF;
   model.live[port][index] = id;
@@ -1654,7 +1650,7 @@ void mrcm_feedback(long long cycle, int port, int tag, int stream, int frame, in
     return;
   }
   int index = tag & (TAG_SLOTS - 1);
-  int id = live_entry(port, index, cycle);
+  int id = live_entry(port, index);
   request_entry* entry = id >= 0 ? &model.requests[id] : NULL;
   int matches = entry && entry->tag == (tag & 0xFFF) && entry->stream == (stream & 63) &&
                 entry->frame == (frame & 0xFFFF) && entry->block == (block & 0x3FFFF);
@@ -1918,7 +1914,7 @@ static void reset_globals(void) {
   static const uint32_t initial_qp[NUM_THRESHOLDS + 1] = {40, 35, 30, 25, 20, 15};
   memset(regs, 0, sizeof(*regs));
   regs->guard_cycles = 30000;
-  regs->fb_timeout = 16000;
+  regs->fb_timeout = 13000;
   regs->mad_max = 0xFFFF;
   regs->vod_max = 0xFFFFFF;
   regs->p0_max = 0xFF;
@@ -1943,6 +1939,7 @@ void mrcm_init(int num_ports, int num_streams) {
   build_tables();
   reset_globals();
   memset(model.live, 0xFF, sizeof(model.live));
+  memset(model.port_requests, 0, sizeof(model.port_requests));
   memset(model.streams, 0, sizeof(model.streams));
   for (int i = 0; i < MAX_STREAMS; i++) {
     stream_state* s = &model.streams[i];
@@ -1986,21 +1983,6 @@ int mrcm_frame_target(int stream, int frame, long long* target) {
 }
 
 int mrcm_protocol_faults(void) { return model.faults; }
-
-long long mrcm_active_cycle(int stream) {
-  if (stream < 0 || stream >= model.num_streams) return NO_CYCLE;
-  const stream_state* s = &model.streams[stream];
-  switch (s->state) {
-    case STATE_ACTIVE:
-      return s->state_since;
-    case STATE_STARTING:
-      return s->next_change;
-    case STATE_FLUSHING:
-      return s->ctrl_enable ? s->next_change + model.regs.guard_cycles : NO_CYCLE;
-    default:
-      return NO_CYCLE;
-  }
-}
 
 void mrcm_dump_stream(int stream) {
   if (stream < 0 || stream >= model.num_streams) return;

@@ -23,7 +23,7 @@ void mrcm_init(int num_ports, int num_streams);
 void mrcm_frame_end(long long cycle, const svBitVecVal* mask);
 int mrcm_request(long long cycle, int port, int stream, int frame, int block,
                  int mad, int vod, int p0, int* qp, int* status);
-void mrcm_response(long long cycle, int port, int id, int tag);
+void mrcm_response(int port, int id, int tag);
 void mrcm_feedback(long long cycle, int port, int tag, int stream, int frame, int block, int bits);
 int mrcm_apb_write(long long cycle, int addr, int data, int strb);
 int mrcm_apb_read(long long cycle, int addr, int* data, int* mask);
@@ -34,7 +34,6 @@ void mrcm_dump_stream(int stream);
 int mrcm_twin_qp(int id);
 int mrcm_frame_target(int stream, int frame, long long* target);
 int mrcm_protocol_faults(void);
-long long mrcm_active_cycle(int stream);
 
 // Values that the model cannot predict in a given cycle.
 #define MRCM_UNKNOWN (-1)

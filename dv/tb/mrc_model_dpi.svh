@@ -5,8 +5,7 @@ import "DPI-C" function int mrcm_request(input longint cycle, input int port, in
                                          input int frame, input int block, input int mad,
                                          input int vod, input int p0, output int qp,
                                          output int status);
-import "DPI-C" function void mrcm_response(input longint cycle, input int port, input int id,
-                                          input int tag);
+import "DPI-C" function void mrcm_response(input int port, input int id, input int tag);
 import "DPI-C" function void mrcm_feedback(input longint cycle, input int port, input int tag,
                                            input int stream, input int frame, input int block,
                                            input int bits);
@@ -18,4 +17,3 @@ import "DPI-C" function int mrcm_irq(input longint cycle);
 import "DPI-C" function int mrcm_twin_qp(input int id);
 import "DPI-C" function int mrcm_frame_target(input int stream, input int frame,
                                               output longint target);
-import "DPI-C" function longint mrcm_active_cycle(input int stream);

@@ -200,13 +200,7 @@ endtask
 task automatic start_stream(int s);
   apb_command command;
   apb_access(1'b1, stream_reg(s, OFFSET_CTRL), CTRL_ENABLE, 'hF, command);
-  // A stream still FLUSHING starts when its flush ends, which the model knows.
-  stream_active_cycle[s] = mrcm_active_cycle(s);
-  if (stream_active_cycle[s] < 0) begin
-    note_mismatch($sformatf("stream %0d: the model has no start after the enable write @%0d", s,
-                            command.accept_cycle));
-    stream_active_cycle[s] = command.accept_cycle + 1 + guard_cycles;
-  end
+  stream_active_cycle[s] = command.accept_cycle + 1 + guard_cycles;
   stream_frame[s] = 0;
   stream_next_block[s] = 0;
   stream_had_fe[s] = 1'b0;

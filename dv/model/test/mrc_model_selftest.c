@@ -122,7 +122,7 @@ static void test_register_map(void) {
   expect_read(2, 0x0000, 0x4D524301u, 0xFFFFFFFFu);
   expect_read(4, 0x0008, 0, 0);
   expect_read(6, 0x0018, 30000, 0xFFFFFFFFu);
-  expect_read(8, 0x001C, 16000, 0xFFFFFFFFu);
+  expect_read(8, 0x001C, 13000, 0xFFFFFFFFu);
   expect_read(10, 0x0024, 0xFFFFFF, 0xFFFFFFFFu);
   expect_read(12, 0x002C, 4, 0xFFFFFFFFu);
   expect_read(14, 0x0030, 32, 0xFFFFFFFFu);
@@ -185,25 +185,25 @@ static void test_stream_flow(void) {
 
   // QP 29 from B = 119 at frame_qp 30
   id[0] = request(150, 1, 3, 0, 0, 400, 1600, 128, 29, STATUS_OK);
-  mrcm_response(150, 1, id[0], 0x005);
+  mrcm_response(1, id[0], 0x005);
   id[1] = request(160, 1, 3, 0, 1, 400, 1600, 128, 29, STATUS_OK);
-  mrcm_response(160, 1, id[1], 0x006);
+  mrcm_response(1, id[1], 0x006);
   mrcm_feedback(170, 1, 0x005, 3, 0, 0, 200);
   id[2] = request(180, 1, 3, 0, 2, 400, 1600, 128, 29, STATUS_OK);
-  mrcm_response(180, 1, id[2], 0x007);
+  mrcm_response(1, id[2], 0x007);
   write_ok(185, 0x0020, 400);
   id[3] = request(190, 1, 3, 0, 3, 0xFFFF, 1600, 128, 29, STATUS_CLAMPED);
-  mrcm_response(190, 1, id[3], 0x208);
+  mrcm_response(1, id[3], 0x208);
   write_ok(195, 0x0020, 0xFFFF);
   id[4] = request(200, 1, 3, 0, 4, 3200, 12800, 0, 28, STATUS_OK);
-  mrcm_response(200, 1, id[4], 0x009);
+  mrcm_response(1, id[4], 0x009);
   expect("allocation of request 4", model.requests[id[4]].alloc, 476);
   expect("twin QP of request 0", mrcm_twin_qp(id[0]), 29);
 
   // buffer clamp to frame_qp + 3, and a frame target of 1920 per block at
   // xi2 = 2048 (s19.4), which puts frame_qp and the block at qp_max
   id[5] = request(205, 2, 4, 0, 0, 400, 1600, 128, 33, STATUS_OK);
-  mrcm_response(205, 2, id[5], 0x001);
+  mrcm_response(2, id[5], 0x001);
   request(207, 3, 5, 0, 0, 400, 1600, 128, 45, STATUS_OK);
 
   expect_read(215, stream_addr(3, 0x60), 952, 0xFFFFFFFFu);
@@ -257,7 +257,7 @@ static void test_stream_flow(void) {
 
   // frame 1 is level 1 with frame_qp 32
   id[6] = request(380, 1, 3, 1, 0, 400, 1600, 128, 30, STATUS_OK);
-  mrcm_response(380, 1, id[6], 0x010);
+  mrcm_response(1, id[6], 0x010);
   frame_end(400, 1ull << 3);
   frame_end(500, 1ull << 3);
   expect_read(520, stream_addr(3, 0x50), 0, 0xFFFFFFFFu);
@@ -273,28 +273,18 @@ static void test_stream_flow(void) {
   expect("shadow write with commit pending", mrcm_apb_write(570, stream_addr(4, 0x08), 1, 0xF), 1);
   expect_read(580, stream_addr(4, 0x40), 5, 0xFFFFFFFFu);
 
-  // flush and restart at a new rate. The flush from cycle 601 ends in cycle
-  // 16384, the first of epoch 0 + 8, and the stream is ACTIVE from 16484.
+  // flush and restart at a new rate
   write_ok(600, stream_addr(3, 0x40), 3);
   request(605, 1, 3, 3, 0, 400, 1600, 128, 32, STATUS_INACTIVE);
   expect_read(640, stream_addr(3, 0x44), 0x13, 0x0000FFFFu);
   write_ok(650, stream_addr(3, 0x08), 24000);
-  mrcm_feedback(700, 1, 0x010, 3, 1, 0, 5000);
-  expect_read(720, stream_addr(3, 0x44), 0x13, 0x0000FFFFu);
-  write_ok(730, stream_addr(3, 0x54), 0x3FF);
-  expect_read(16370, stream_addr(3, 0x44), 0x13, 0x0000FFFFu);
-  expect_read(16400, stream_addr(3, 0x44), 0x11, 0x0000FFFFu);
-  expect("shadow write while restarting", mrcm_apb_write(16420, stream_addr(3, 0x08), 1, 0xF), 1);
-  expect_read(16440, stream_addr(3, 0x54), 0, 0xFFFFFFFFu);
-  request(16483, 1, 3, 0, 0, 400, 1600, 128, 32, STATUS_INACTIVE);
-  write_ok(16495, stream_addr(3, 0x54), 0x002);
-  expect_read(16500, stream_addr(3, 0x44), 0x12, 0xFFFFFFFFu);
-  request(16510, 1, 3, 0, 0, 400, 1600, 128, 17, STATUS_OK);
-  // request 4 of the old generation died with the flush's epoch
-  mrcm_feedback(16520, 1, 0x009, 3, 0, 4, 5000);
-  expect_read(16530, stream_addr(3, 0x50), 30000, 0xFFFFFFFFu);
-  expect_read(16532, stream_addr(3, 0x6C), 239, 0xFFFFFFFFu);
-  expect_read(16540, stream_addr(3, 0x54), 0x010, 0xFFFFFFFFu);
+  expect("shadow write while restarting", mrcm_apb_write(720, stream_addr(3, 0x08), 1, 0xF), 1);
+  expect_read(750, stream_addr(3, 0x44), 0x11, 0x0000FFFFu);
+  expect_read(820, stream_addr(3, 0x44), 0x12, 0xFFFFFFFFu);
+  request(830, 1, 3, 0, 0, 400, 1600, 128, 17, STATUS_OK);
+  mrcm_feedback(840, 1, 0x010, 3, 1, 0, 5000);
+  expect_read(850, stream_addr(3, 0x50), 30000, 0xFFFFFFFFu);
+  expect_read(852, stream_addr(3, 0x6C), 239, 0xFFFFFFFFu);
   expect("protocol faults", mrcm_protocol_faults(), 0);
   if (case_failures) mrcm_dump_stream(3);
   end_case();
@@ -317,7 +307,7 @@ static void test_same_cycle(void) {
   expect("status of request with flush", status, STATUS_OK);
   write_ok(160, stream_addr(0, 0x40), 0);
   request(161, 0, 0, 1, 2, 400, 1600, 128, 32, STATUS_INACTIVE);
-  mrcm_response(161, 0, id, 0x001);
+  mrcm_response(0, id, 0x001);
   // W1C in the cycle of the event keeps the bit
   write_ok(161, stream_addr(0, 0x54), 0x002);
   expect_read(180, stream_addr(0, 0x54), 0x002, 0xFFFFFFFFu);
@@ -379,8 +369,8 @@ static void test_ledger_invariant(void) {
       int id = mrcm_request(cycle, port, stream, frame[stream] & 0xFFFF, next_block[stream]++,
                             (int)((seed >> 4) & 0xFFFF), (int)(seed & 0xFFFFFF),
                             (int)((seed >> 20) & 0xFF), &qp, &status);
-      do tag = next_tag[port]++ & (TAG_SLOTS - 1); while (live_entry(port, tag, cycle) >= 0);
-      mrcm_response(cycle, port, id, tag);
+      do tag = next_tag[port]++ & (TAG_SLOTS - 1); while (model.live[port][tag] >= 0);
+      mrcm_response(port, id, tag);
       pending[port][pending_count[port]++] = id;
     }
     if (cycle % 5 == 0 && pending_count[port] > 0) {
@@ -403,17 +393,27 @@ static void test_ledger_invariant(void) {
 }
 
 // LEDGER ENTRY AGE
-static void status_of(long long cycle, int port, int stream, int frame, int block, int want_status,
-                      int* id) {
+static int status_of(long long cycle, int port, int stream, int frame, int block,
+                     int want_status) {
   int qp, status;
   char what[64];
-  *id = mrcm_request(cycle, port, stream, frame, block, 400, 1600, 128, &qp, &status);
+  int id = mrcm_request(cycle, port, stream, frame, block, 400, 1600, 128, &qp, &status);
   snprintf(what, sizeof(what), "status of request at %lld", cycle);
   expect(what, status, want_status);
+  return id;
+}
+
+// Gated requests of the DISABLED stream 20, one a cycle from the given cycle,
+// until the port has accepted the given number of requests. Returns the cycle
+// after the last one.
+static long long fill_port(long long cycle, int port, long long accepted) {
+  while (model.port_requests[port] < accepted) status_of(cycle++, port, 20, 0, 0, STATUS_INACTIVE);
+  return cycle;
 }
 
 static void test_entry_age(void) {
   int id[8];
+  long long c;
   const stream_state* s = &model.streams[2];
   begin_case("entry age");
   mrcm_init(4, 64);
@@ -422,125 +422,168 @@ static void test_entry_age(void) {
   configure(2, 5, 2, 80000);
   write_ok(30, stream_addr(2, 0x40), 1);
 
-  // deaths: 16384 for the last cycle of epoch 0, 18432 for epoch 1, 20480 for epoch 2
-  status_of(2047, 2, 2, 0, 0, STATUS_OK, &id[0]);
-  mrcm_response(2047, 2, id[0], 0x001);
-  status_of(2048, 2, 2, 0, 1, STATUS_OK, &id[1]);
-  mrcm_response(2048, 2, id[1], 0x002);
-  status_of(2100, 2, 2, 0, 2, STATUS_OK, &id[2]);
-  mrcm_response(2100, 2, id[2], 0x003);
-  status_of(2200, 2, 2, 1, 3, STATUS_FRAME, &id[3]);
-  mrcm_response(2200, 2, id[3], 0x004);
-  status_of(4096, 2, 2, 0, 4, STATUS_OK, &id[4]);
-  mrcm_response(4096, 2, id[4], 0x005);
-  status_of(4100, 3, 2, 0, 5, STATUS_PORT, &id[5]);
-  mrcm_response(4100, 3, id[5], 0x001);
-  expect("death of a request in the last cycle of an epoch", model.requests[id[0]].death, 16384);
-  expect("death of a request in the first cycle of an epoch", model.requests[id[1]].death, 18432);
-  write_ok(4200, stream_addr(2, 0x54), 0x3FF);
-  expect_read(4220, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+  // port numbers 31 (last of group 0), 32 and 40 (group 1), gated 64 (group
+  // 2), gated 96 and 97 (group 3)
+  c = fill_port(200, 2, 31);
+  id[0] = status_of(c++, 2, 2, 0, 0, STATUS_OK);
+  id[1] = status_of(c++, 2, 2, 0, 1, STATUS_OK);
+  c = fill_port(c, 2, 40);
+  id[2] = status_of(c++, 2, 2, 0, 2, STATUS_OK);
+  c = fill_port(c, 2, 64);
+  id[3] = status_of(c++, 2, 2, 1, 3, STATUS_FRAME);
+  c = fill_port(c, 2, 96);
+  id[4] = status_of(c++, 2, 2, 1, 4, STATUS_FRAME);
+  id[5] = status_of(c++, 2, 2, 0, 5, STATUS_OK);
+  for (int i = 0; i < 6; i++) mrcm_response(2, id[i], 1 + i);
+  expect("port number of the first entry", model.requests[id[0]].port_number, 31);
+  expect("death of the last request of a group", model.requests[id[0]].death_number, 320);
+  expect("death of the first request of a group", model.requests[id[1]].death_number, 352);
+  expect("death of a gated request", model.requests[id[3]].death_number, 384);
+  write_ok(c + 10, stream_addr(2, 0x54), 0x3FF);
+  expect_read(c + 30, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
 
-  // one cycle before the death the bits count
-  mrcm_feedback(16383, 2, 0x001, 2, 0, 0, 100);
-  expect("committed bits after the feedback before the death", find_frame(&model.streams[2], 0)->committed, 100);
-  expect_read(16400, stream_addr(2, 0x50), 30100, 0xFFFFFFFFu);
-  expect_read(16402, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+  // a long idle port ages nothing, and the feedback in the cycle before the
+  // death counts
+  c = fill_port(c + 100000, 2, 320);
+  mrcm_feedback(c, 2, 0x001, 2, 0, 0, 100);
+  c = fill_port(c + 1, 2, 321);
+  expect("committed bits after the feedback before the death",
+         find_frame(&model.streams[2], 0)->committed, 100);
+  expect_read(c + 10, stream_addr(2, 0x50), 30100, 0xFFFFFFFFu);
+  expect_read(c + 12, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
 
-  // a gated entry retires one cycle before its death, without an error
-  mrcm_feedback(18431, 2, 0x004, 2, 1, 3, 100);
-  expect("gated entry retired", model.requests[id[3]].retired, 1);
-  expect("error bits after the gated entry's feedback", s->errors, 0);
-
-  // in the cycle of the death the feedback is unknown and changes no counter
+  // feedback in the cycle of the death, after the request that ends the life,
+  // and one cycle later, is unknown and changes no counter
+  c = fill_port(c + 20, 2, 352);
   {
     int64_t inflight = s->inflight, fullness = s->fullness;
     uint32_t outstanding = find_frame(&model.streams[2], 0)->outstanding;
-    mrcm_feedback(18432, 2, 0x002, 2, 0, 1, 100);
-    expect("in-flight total after a feedback at the death", s->inflight, inflight);
-    expect("fullness after a feedback at the death", s->fullness, fullness);
-    expect("outstanding blocks after a feedback at the death",
+    status_of(c, 2, 20, 0, 0, STATUS_INACTIVE);
+    mrcm_feedback(c, 2, 0x002, 2, 0, 1, 100);
+    mrcm_feedback(c + 1, 2, 0x003, 2, 0, 2, 100);
+    expect("in-flight total after feedback at the death", s->inflight, inflight);
+    expect("fullness after feedback at the death", s->fullness, fullness);
+    expect("outstanding blocks after feedback at the death",
            find_frame(&model.streams[2], 0)->outstanding, outstanding);
-    expect("committed bits after a feedback at the death", find_frame(&model.streams[2], 0)->committed, 100);
+    expect("committed bits after feedback at the death",
+           find_frame(&model.streams[2], 0)->committed, 100);
   }
-  mrcm_feedback(18433, 2, 0x003, 2, 0, 2, 100);
-  expect("committed bits after a feedback after the death", find_frame(&model.streams[2], 0)->committed, 100);
-  expect_read(18442, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  expect_read(c + 12, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 20, stream_addr(2, 0x54), 0x3FF);
 
-  // a dead entry stays dead, then its index is taken by a new request
-  write_ok(18450, stream_addr(2, 0x54), 0x3FF);
-  expect_read(18470, stream_addr(2, 0x54), 0x000, 0xFFFFFFFFu);
-  mrcm_feedback(18471, 2, 0x003, 2, 0, 2, 100);
-  expect_read(18490, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
-  write_ok(18500, stream_addr(2, 0x54), 0x3FF);
-  status_of(18510, 2, 2, 0, 6, STATUS_OK, &id[6]);
-  mrcm_response(18530, 2, id[6], 0x203);
-  mrcm_feedback(18540, 2, 0x203, 2, 0, 2, 100);
-  expect_read(18560, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
-  write_ok(18570, stream_addr(2, 0x54), 0x3FF);
-  mrcm_feedback(18580, 2, 0x203, 2, 0, 6, 100);
-  expect("committed bits after the new owner's feedback", find_frame(&model.streams[2], 0)->committed, 200);
-  expect_read(18600, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+  // a gated entry dies as a served one does
+  c = fill_port(c + 40, 2, 384);
+  status_of(c, 2, 20, 0, 0, STATUS_INACTIVE);
+  mrcm_feedback(c, 2, 0x004, 2, 1, 3, 100);
+  expect_read(c + 12, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 20, stream_addr(2, 0x54), 0x3FF);
 
-  // a served and a gated entry of epoch 2 on either side of their death
-  mrcm_feedback(20479, 2, 0x005, 2, 0, 4, 100);
-  mrcm_feedback(20480, 3, 0x001, 2, 0, 5, 100);
-  expect("committed bits after the feedback of epoch 2", find_frame(&model.streams[2], 0)->committed, 300);
-  expect_read(20490, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  // a gated entry retires one cycle before its death without an error, and
+  // the served entry of the same group is unknown in the cycle of the death
+  c = fill_port(c + 40, 2, 416);
+  mrcm_feedback(c, 2, 0x005, 2, 1, 4, 100);
+  expect("gated entry retired", model.requests[id[4]].retired, 1);
+  expect("error bits after the gated entry's feedback", s->errors, 0);
+  status_of(c + 1, 2, 20, 0, 0, STATUS_INACTIVE);
+  mrcm_feedback(c + 1, 2, 0x006, 2, 0, 5, 100);
+  expect_read(c + 12, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 20, stream_addr(2, 0x54), 0x3FF);
 
-  // the dead blocks stay outstanding until the frame's timeout
-  expect("outstanding blocks before the frame end", find_frame(&model.streams[2], 0)->outstanding, 2);
-  write_ok(20500, stream_addr(2, 0x54), 0x3FF);
-  frame_end(20600, 1ull << 2);
-  expect_read(20620, stream_addr(2, 0x54), 0x000, 0xFFFFFFFFu);
-  expect_read(20660, stream_addr(2, 0x54), 0x100, 0xFFFFFFFFu);
-  expect_read(20662, stream_addr(2, 0x6C), 0, 0xFFFFFFFFu);
+  // the index of a dead entry is taken again, and only the new owner's
+  // feedback matches
+  c += 40;
+  id[6] = status_of(c, 2, 2, 0, 7, STATUS_OK);
+  mrcm_response(2, id[6], 0x203);
+  mrcm_feedback(c + 10, 2, 0x003, 2, 0, 2, 100);
+  expect_read(c + 30, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 40, stream_addr(2, 0x54), 0x3FF);
+  mrcm_feedback(c + 50, 2, 0x203, 2, 0, 7, 100);
+  expect("committed bits after the new owner's feedback",
+         find_frame(&model.streams[2], 0)->committed, 200);
+  expect_read(c + 60, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+
+  // the three dead blocks leave the frame through its timeout
+  expect("outstanding blocks before the frame end", find_frame(&model.streams[2], 0)->outstanding,
+         3);
+  frame_end(c + 100, 1ull << 2);
+  expect_read(c + 140, stream_addr(2, 0x54), 0x000, 0xFFFFFFFFu);
+  expect_read(c + 160, stream_addr(2, 0x54), 0x100, 0xFFFFFFFFu);
+  expect_read(c + 162, stream_addr(2, 0x6C), 0, 0xFFFFFFFFu);
   expect("protocol faults", mrcm_protocol_faults(), 0);
   if (case_failures) mrcm_dump_stream(2);
   end_case();
 }
 
-// FLUSH EPOCH
-// The flush of cycle s ends in the later of s + GUARD_CYCLES and the first cycle of epoch(s) + 8,
-// and a restarted stream is ACTIVE GUARD_CYCLES later, which the status of requests shows.
-static void probe_active(long long active, int stream, int block) {
-  int id;
-  status_of(active - 1, stream, stream, 0, block, STATUS_INACTIVE, &id);
-  status_of(active, stream, stream, 0, block, STATUS_OK, &id);
-}
-
-static void test_flush_epoch(void) {
-  begin_case("flush epoch");
+// FLUSH
+// A flush makes every entry of the stream stale from the cycle it takes
+// effect, and ends the timers of its frames.
+static void test_flush_rules(void) {
+  int id[4];
+  long long c;
+  const stream_state* s = &model.streams[1];
+  begin_case("flush rules");
   mrcm_init(4, 64);
   write_ok(1, 0x0018, 100);
   write_ok(3, 0x001C, 50);
   configure(1, 5, 1, 80000);
   write_ok(30, stream_addr(1, 0x40), 1);
-  probe_active(131, 1, 0);
 
-  // from the last cycle of epoch 0, the epoch decides
-  write_ok(2046, stream_addr(1, 0x40), 3);
-  expect_read(2060, stream_addr(1, 0x44), 0x13, 0x0000FFFFu);
-  expect_read(16370, stream_addr(1, 0x44), 0x13, 0x0000FFFFu);
-  expect_read(16400, stream_addr(1, 0x44), 0x11, 0x0000FFFFu);
-  probe_active(16484, 1, 1);
+  // a request in the cycle of the flush write sees ACTIVE, feedback in the
+  // cycle the flush takes effect counts nothing
+  id[0] = status_of(200, 1, 1, 0, 0, STATUS_OK);
+  mrcm_response(1, id[0], 0x001);
+  id[1] = status_of(299, 1, 1, 0, 1, STATUS_OK);
+  write_ok(299, stream_addr(1, 0x40), 3);
+  mrcm_response(1, id[1], 0x002);
+  mrcm_feedback(300, 1, 0x001, 1, 0, 0, 100);
+  expect("request 0 retired", model.requests[id[0]].retired, 1);
+  expect("fullness after feedback as the flush takes effect", s->fullness, 30000);
+  status_of(499, 1, 1, 0, 2, STATUS_INACTIVE);
+  id[2] = status_of(500, 1, 1, 0, 2, STATUS_OK);
+  mrcm_response(1, id[2], 0x003);
+  expect_read(520, stream_addr(1, 0x50), 30000, 0xFFFFFFFFu);
+  expect_read(522, stream_addr(1, 0x6C), (uint32_t)model.requests[id[2]].alloc, 0xFFFFFFFFu);
+  write_ok(524, stream_addr(1, 0x54), 0x3FF);
 
-  // from the first cycle of epoch 9
-  write_ok(18431, stream_addr(1, 0x40), 3);
-  expect_read(34800, stream_addr(1, 0x44), 0x23, 0x0000FFFFu);
-  probe_active(34916, 1, 2);
+  // the request accepted in the write cycle is stale, then retired
+  mrcm_feedback(530, 1, 0x002, 1, 0, 1, 100);
+  expect_read(540, stream_addr(1, 0x54), 0, 0xFFFFFFFFu);
+  expect_read(542, stream_addr(1, 0x50), 30000, 0xFFFFFFFFu);
+  mrcm_feedback(550, 1, 0x002, 1, 0, 1, 100);
+  expect_read(560, stream_addr(1, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(562, stream_addr(1, 0x54), 0x3FF);
 
-  // a guard of 20,000 decides
-  write_ok(35000, 0x0018, 20000);
-  write_ok(36863, stream_addr(1, 0x40), 3);
-  probe_active(76864, 1, 3);
+  // a flush taking effect in the cycle of a timeout wins
+  frame_end(600, 1ull << 1);
+  write_ok(649, stream_addr(1, 0x40), 3);
+  expect_read(680, stream_addr(1, 0x54), 0, 0xFFFFFFFFu);
+  expect_read(690, stream_addr(1, 0x44), 0x23, 0x0000FFFFu);
 
-  // with a guard of 16,384 the epoch never decides, even from the first cycle of an epoch
-  write_ok(77000, 0x0018, 16384);
-  write_ok(81919, stream_addr(1, 0x40), 3);
-  probe_active(81920 + 2 * 16384, 1, 4);
-  write_ok(116000, stream_addr(1, 0x40), 2);
-  expect_read(116001 + 16384 - 9, stream_addr(1, 0x44), 0x53, 0x0000FFFFu);
-  expect_read(116001 + 16384 + 8, stream_addr(1, 0x44), 0x50, 0x0000FFFFu);
+  // a timeout one cycle before the flush takes effect sets its error
+  id[3] = status_of(850, 1, 1, 0, 3, STATUS_OK);
+  mrcm_response(1, id[3], 0x004);
+  frame_end(950, 1ull << 1);
+  write_ok(1000, stream_addr(1, 0x40), 3);
+  expect_read(1020, stream_addr(1, 0x54), 0x100, 0xFFFFFFFFu);
+  write_ok(1030, stream_addr(1, 0x54), 0x3FF);
+
+  // an entry of generation 3 is still stale in generation 11
+  id[0] = status_of(1201, 1, 1, 0, 9, STATUS_OK);
+  mrcm_response(1, id[0], 0x005);
+  c = 1300;
+  for (int i = 0; i < 8; i++) {
+    write_ok(c, stream_addr(1, 0x40), 3);
+    c += 201;
+    status_of(c - 1, 1, 1, 0, 10 + i, STATUS_INACTIVE);
+    status_of(c, 1, 1, 0, 10 + i, STATUS_OK);
+    c += 100;
+  }
+  expect_read(c, stream_addr(1, 0x44), 0x32, 0xFFFFFFFFu);
+  write_ok(c + 2, stream_addr(1, 0x54), 0x3FF);
+  mrcm_feedback(c + 20, 1, 0x005, 1, 0, 9, 100);
+  expect("generation 3 entry retired", model.requests[id[0]].retired, 1);
+  expect_read(c + 40, stream_addr(1, 0x54), 0, 0xFFFFFFFFu);
+  expect_read(c + 42, stream_addr(1, 0x50), 30000, 0xFFFFFFFFu);
   expect("protocol faults", mrcm_protocol_faults(), 0);
   if (case_failures) mrcm_dump_stream(1);
   end_case();
@@ -799,7 +842,7 @@ static void test_allocation(void) {
         expect(what, find_record(&model.streams[6], (uint64_t)f)->frame_qp, f == 2 ? 45 : 38);
       }
       int id = mrcm_request(cycle, 2, 6, f, 0, 256, 1024, 0, &qp, &status);
-      mrcm_response(cycle, 2, id, 0x040 + f);
+      mrcm_response(2, id, 0x040 + f);
       mrcm_feedback(cycle + 10, 2, 0x040 + f, 6, f, 0, bits[f]);
       frame_end(cycle + 20, 1ull << 6);
       cycle += 200;
@@ -868,7 +911,7 @@ int main(void) {
   test_same_cycle();
   test_ledger_invariant();
   test_entry_age();
-  test_flush_epoch();
+  test_flush_rules();
   test_twin();
   test_fit();
   test_allocation();
