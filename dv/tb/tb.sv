@@ -95,7 +95,7 @@ module tb;
   int mismatches;
   int model_disagreements;
   int guard_cycles = 30000;
-  int fb_timeout_cycles = 16000;
+  int fb_timeout_cycles = 13000;
   real plant_noise = 0.15;
 
   // PORT STATE
@@ -115,6 +115,7 @@ module tb;
   feedback_item extra_queue[NUM_PORTS][$];
   feedback_item port_feedback[NUM_PORTS];
   block_item tag_holder[NUM_PORTS][TAG_COUNT];  // last response given the tag
+  longint port_accepted[NUM_PORTS];  // requests accepted since reset
   longint head_valid_cycle[NUM_PORTS];
 
   // STREAM STATE

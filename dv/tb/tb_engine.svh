@@ -58,16 +58,16 @@ function automatic void compare_twin(block_item item);
 endfunction
 
 // LEDGER ENTRY AGE
-// TIMESTAMP bits [31:11] are the epoch, and an entry dies in the first cycle of the eighth epoch
-// after its request's acceptance.
-function automatic longint entry_death(longint accepted);
-  return ((accepted >> 11) + 8) << 11;
+// Each port numbers the requests it accepts from reset on, and the entry of request n dies when
+// the port accepts request 32 * (floor(n / 32) + 10).
+function automatic longint entry_death(longint port_number);
+  return ((port_number >> 5) + 10) << 5;
 endfunction
 
 // A tag is live from its response until its feedback is sent or its entry dies.
-function automatic bit tag_is_live(int p, int t, longint at);
+function automatic bit tag_is_live(int p, int t);
   if (tag_holder[p][t] == null) return 1'b0;
-  return at < entry_death(tag_holder[p][t].accept_cycle);
+  return port_accepted[p] <= entry_death(tag_holder[p][t].port_number);
 endfunction
 
 // OBSERVE: FRAME END
@@ -108,6 +108,7 @@ function automatic void observe_request(int p, longint ended);
   item.exp_qp = qp;
   item.exp_status = status;
   item.accept_cycle = ended;
+  item.port_number = port_accepted[p]++;
   item.fb_due = ended + port_fb_offset[p];
   if (stream_feedback_lost[item.stream]) item.fb_action = FB_DROP;
   foreach (feedback_rules[k]) begin
@@ -208,15 +209,15 @@ function automatic void observe_response(int p, longint ended);
                             rsp.qp, rsp.status, item.stream, item.frame, item.block, item.exp_qp,
                             item.exp_status));
   end
-  if (tag_is_live(p, int'(rsp.tag), ended)) begin
-    note_mismatch($sformatf("port %0d: tag 0x%03h given again while its entry is live until @%0d",
-                            p, rsp.tag, entry_death(tag_holder[p][rsp.tag].accept_cycle)));
+  if (tag_is_live(p, int'(rsp.tag))) begin
+    note_mismatch($sformatf("port %0d: tag 0x%03h given again while its entry is live", p,
+                            rsp.tag));
   end
   tag_holder[p][rsp.tag] = item;
   item.responded = 1'b1;
   item.tag = int'(rsp.tag);
   item.rsp_qp = int'(rsp.qp);
-  mrcm_response(ended, p, item.id, item.tag);
+  mrcm_response(p, item.id, item.tag);
   if (twin_check && item.exp_status <= STATUS_CLAMPED) compare_twin(item);
   stream_outstanding[item.stream]--;
   status_seen[item.exp_status & 7]++;
@@ -482,6 +483,7 @@ always @(posedge clk) begin : engine
       in_reset = 1'b0;
       cycle = 0;
       mrcm_init(NUM_PORTS, NUM_STREAMS);
+      for (int p = 0; p < NUM_PORTS; p++) port_accepted[p] = 0;
       resets_released++;
       for (int p = 0; p < NUM_PORTS; p++) port_next_slot[p] = port_phase[p];
       fe_next_allowed = 0;

@@ -20,6 +20,7 @@ class block_item;
   int exp_qp;
   int exp_status;
   longint accept_cycle;
+  longint port_number;  // requests its port accepted before it since reset
   longint valid_cycle = -1;
   bit responded;
   int tag;
@@ -52,6 +53,7 @@ class apb_command;
   bit aborted;
   longint setup_cycle;
   longint accept_cycle;
+  longint port_number;  // requests its port accepted before it since reset
 endclass
 
 // STATISTICS PATTERNS

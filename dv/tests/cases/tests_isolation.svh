@@ -66,7 +66,7 @@ endtask
 
 function automatic int free_tag(int p);
   for (int t = 0; t < TAG_COUNT; t++) begin
-    if (!tag_is_live(p, t, cycle)) return t;
+    if (!tag_is_live(p, t)) return t;
   end
   return 0;
 endfunction
