@@ -1,21 +1,16 @@
 // LEDGER ENTRY AGE
-localparam int EPOCH_CYCLES = 2048;
-
-// The death cycles below are computed from the testbench's cycle count, which must be TIMESTAMP.
-task automatic check_timestamp();
-  apb_command command;
-  apb_access(1'b0, REG_TIMESTAMP, 0, 0, command);
-  if (longint'(unsigned'(command.rdata)) < command.setup_cycle ||
-      longint'(unsigned'(command.rdata)) > command.accept_cycle) begin
-    note_mismatch($sformatf("TIMESTAMP read %0d in an access from @%0d to @%0d",
-                            unsigned'(command.rdata), command.setup_cycle, command.accept_cycle));
-  end
-endtask
-
 function automatic void expect_accepted(block_item item, longint at);
   if (item.accept_cycle != at) begin
     note_mismatch($sformatf("stream %0d frame %0d block %0d accepted @%0d, placed for @%0d",
                             item.stream, item.frame, item.block, item.accept_cycle, at));
+  end
+endfunction
+
+function automatic void expect_port_number(block_item item, longint number);
+  if (item.port_number != number) begin
+    note_mismatch($sformatf("stream %0d frame %0d block %0d is request %0d of port %0d, not %0d",
+                            item.stream, item.frame, item.block, item.port_number, item.port,
+                            number));
   end
 endfunction
 
@@ -37,16 +32,49 @@ task automatic expect_word(int s, int offset, int mask, int want, string what);
 endtask
 
 // AGE EDGES
-// Feedback one cycle before, in and one cycle after its entry's death. Requests are placed in the
-// last cycle of an epoch, the first cycle of the next one and later epochs, so the entries live
-// 14,337 cycles, 16,384 cycles and in between. Frame 0 stays open until the end, so no timeout
-// decides a count.
+// Stream 0 and the filler stream 4 share port 0, and nothing else uses it, so the test knows the
+// number of every request of the port. Five entries of stream 0 are placed at the last and the
+// first request of an age group and in later groups, two of them gated. The request that ends
+// each entry's life is placed in an exact cycle, with the entry's feedback one cycle before it,
+// in its cycle or one cycle after it. Frame 0 of stream 0 stays open until the end, so no
+// timeout decides a count.
+task automatic fill_port(int s, ref int block, input longint count);
+  longint missing;
+  wait_quiet();
+  missing = count - port_accepted[stream_port[s]];
+  if (missing < 0) note_mismatch($sformatf("port %0d is past request %0d", stream_port[s], count));
+  for (longint k = 0; k < missing; k++) send_request(stream_port[s], s, 0, block++, -1, STATUS_OK);
+  wait_quiet();
+endtask
+
+// Places the request that ends an entry's life, and the entry's feedback at an offset from it.
+task automatic place_death(int filler, ref int filler_block, input block_item item,
+                           input int offset);
+  longint death;
+  longint at;
+  block_item ender;
+  death = entry_death(item.port_number);
+  fill_port(filler, filler_block, death);
+  at = cycle + 20;
+  send_request(stream_port[filler], filler, 0, filler_block++, at, STATUS_OK);
+  ender = last_directed(stream_port[filler]);
+  item.fb_release = at + offset;
+  wait_until(at + offset + 1);
+  wait_quiet();
+  expect_accepted(ender, at);
+  expect_port_number(ender, death);
+  expect_feedback_at(item, at + offset);
+  $display("entry of request %0d of port %0d, feedback @%0d, request %0d accepted @%0d",
+           item.port_number, item.port, item.fb_accept_cycle, ender.port_number,
+           ender.accept_cycle);
+endtask
+
 task automatic test_age_edges();
   localparam int S = 0;
+  localparam int FILLER = 4;
+  int numbers[5] = '{31, 32, 64, 96, 128};
   block_item item[5];
-  longint boundary;
-  longint place[5];
-  longint death[5];
+  int filler_block;
   int fullness;
   int committed;
   logic [NUM_STREAMS-1:0] mask;
@@ -55,76 +83,57 @@ task automatic test_age_edges();
   set_guard(2000);
   set_fb_timeout(1500);
   config_stream(S, 0, 16, default_rate(S, 16));
+  config_stream(FILLER, 0, 1024, default_rate(FILLER, 1024));
   start_stream(S);
+  start_stream(FILLER);
   wait_active(S, 1);
-  check_timestamp();
+  wait_active(FILLER, 1);
 
-  // three served requests and two gated ones (frame 1 is not current)
-  boundary = ((cycle >> 11) + 2) << 11;
-  place[0] = boundary - 1;
-  place[1] = boundary;
-  place[2] = boundary + EPOCH_CYCLES + 100;
-  place[3] = boundary + 2 * EPOCH_CYCLES + 100;
-  place[4] = boundary + 3 * EPOCH_CYCLES + 100;
+  // served entries at requests 31, 32 and 64, gated ones (frame 1) at 96 and 128
+  filler_block = 0;
   for (int k = 0; k < 5; k++) begin
+    fill_port(FILLER, filler_block, numbers[k]);
     feedback_rule(S, k < 3 ? 0 : 1, k, FB_HOLD);
-    send_request(0, S, k < 3 ? 0 : 1, k, place[k], k < 3 ? STATUS_OK : STATUS_FRAME);
+    send_request(0, S, k < 3 ? 0 : 1, k, -1, k < 3 ? STATUS_OK : STATUS_FRAME);
     item[k] = last_directed(0);
+    wait_quiet();
+    expect_port_number(item[k], numbers[k]);
   end
-  wait_until(place[4] + 1);
-  wait_quiet();
-  for (int k = 0; k < 5; k++) begin
-    expect_accepted(item[k], place[k]);
-    death[k] = entry_death(item[k].accept_cycle);
-  end
-  $display("entries accepted @%0d, @%0d, @%0d, @%0d, @%0d die @%0d, @%0d, @%0d, @%0d, @%0d",
-           item[0].accept_cycle, item[1].accept_cycle, item[2].accept_cycle,
-           item[3].accept_cycle, item[4].accept_cycle, death[0], death[1], death[2], death[3],
-           death[4]);
   apb_write(stream_reg(S, OFFSET_ERROR), 'h3FF);
   apb_read(stream_reg(S, OFFSET_FULLNESS), fullness);
 
   // one cycle before the death the bits count
-  item[0].fb_release = death[0] - 1;
-  wait_until(death[0] + 16);
-  expect_feedback_at(item[0], death[0] - 1);
+  place_death(FILLER, filler_block, item[0], -1);
   committed = frame_bits[S][0];
-  expect_word(S, OFFSET_ERROR, 'h3FF, 0, "ERROR after feedback one cycle before the death");
+  expect_word(S, OFFSET_ERROR, 'h3FF, 0, "ERROR after feedback before the death");
   expect_word(S, OFFSET_LEDGER_COMMITTED, -1, committed, "LEDGER_COMMITTED after it");
   expect_word(S, OFFSET_LEDGER_OUTSTANDING, -1, 2, "LEDGER_OUTSTANDING after it");
   expect_word(S, OFFSET_FULLNESS, -1, fullness + committed, "FULLNESS after it");
   fullness = fullness + committed;
 
   // in the cycle of the death and one cycle after, the feedback is unknown and counts nothing
-  item[1].fb_release = death[1];
-  wait_until(death[1] + 16);
-  expect_feedback_at(item[1], death[1]);
+  place_death(FILLER, filler_block, item[1], 0);
   expect_word(S, OFFSET_ERROR, 'h3FF, 1 << ERR_UNKNOWN_FB, "ERROR after feedback at the death");
   expect_word(S, OFFSET_LEDGER_COMMITTED, -1, committed, "LEDGER_COMMITTED after it");
   expect_word(S, OFFSET_LEDGER_OUTSTANDING, -1, 2, "LEDGER_OUTSTANDING after it");
   expect_word(S, OFFSET_FULLNESS, -1, fullness, "FULLNESS after it");
   apb_write(stream_reg(S, OFFSET_ERROR), 'h3FF);
 
-  item[2].fb_release = death[2] + 1;
-  wait_until(death[2] + 17);
-  expect_feedback_at(item[2], death[2] + 1);
+  place_death(FILLER, filler_block, item[2], 1);
   expect_word(S, OFFSET_ERROR, 'h3FF, 1 << ERR_UNKNOWN_FB, "ERROR after feedback after the death");
   expect_word(S, OFFSET_LEDGER_COMMITTED, -1, committed, "LEDGER_COMMITTED after it");
   expect_word(S, OFFSET_LEDGER_OUTSTANDING, -1, 2, "LEDGER_OUTSTANDING after it");
   expect_word(S, OFFSET_FULLNESS, -1, fullness, "FULLNESS after it");
   apb_write(stream_reg(S, OFFSET_ERROR), 'h3FF);
 
-  // a gated entry dies as a served one does
-  item[3].fb_release = death[3];
-  wait_until(death[3] + 16);
-  expect_feedback_at(item[3], death[3]);
+  // gated entries die as served ones do
+  place_death(FILLER, filler_block, item[3], 0);
   expect_word(S, OFFSET_ERROR, 'h3FF, 1 << ERR_UNKNOWN_FB, "ERROR after gated feedback at death");
   apb_write(stream_reg(S, OFFSET_ERROR), 'h3FF);
-  item[4].fb_release = death[4] - 1;
-  wait_until(death[4] + 16);
-  expect_feedback_at(item[4], death[4] - 1);
+  place_death(FILLER, filler_block, item[4], -1);
   expect_word(S, OFFSET_ERROR, 'h3FF, 0, "ERROR after gated feedback before death");
   check_registers(S, 1);
+  check_registers(FILLER, 1);
 
   // the two dead blocks leave frame 0 only through its timeout
   mask = '0;
@@ -139,28 +148,29 @@ task automatic test_age_edges();
 endtask
 
 // FLUSH GENERATIONS
-// Nine flushes in a row with GUARD_CYCLES at 1,000, so the epoch ends each flush. Every generation
-// leaves four served blocks whose feedback is held, on blocks of its own so that no late feedback
-// can name a later block. Each flush is placed at another offset in its epoch, and requests one
-// cycle before and in the cycle the restarted stream becomes ACTIVE show when the flush ended.
-// The held feedback of all nine old generations comes after the last restart.
+// Nine flushes of stream 3 in a row with GUARD_CYCLES at 1,000. Every generation leaves served
+// blocks whose feedback is held, on blocks of its own, one of them a request accepted in the cycle
+// of the flush write. The first flush takes effect in the cycle of a frame's timeout and the
+// second one cycle after it. Requests one cycle before and in the cycle the restarted stream
+// becomes ACTIVE show when each flush ended. The held feedback of all nine old generations comes
+// after the last restart, while port 3 has accepted too few requests for any entry to die.
 task automatic test_flush_generations();
   localparam int S = 3;
   localparam int PORT = 3;
   localparam int FLUSHES = 9;
-  localparam int PER_GENERATION = 4;
+  localparam int PER_GENERATION = 5;
   localparam int PROBE_BLOCK = 63;
-  int offsets[FLUSHES] = '{0, 2047, 1, 2046, 1024, 0, 2047, 512, 1536};
   block_item generation_items[FLUSHES + 1][$];
   block_item item;
+  block_item meeting;
   apb_command command;
+  logic [NUM_STREAMS-1:0] mask;
   longint posted;
   longint lead;
-  longint target;
   longint flushed;
-  longint flush_end;
+  longint timeout_cycle;
   longint active;
-  int edges_hit;
+  int frame;
   int status;
   int first_generation;
   int fullness;
@@ -175,39 +185,62 @@ task automatic test_flush_generations();
   config_stream(S, PORT, 64, default_rate(S, 64));
   start_stream(S);
   wait_active(S, 1);
-  check_timestamp();
   apb_read(stream_reg(S, OFFSET_STATUS), status);
   first_generation = (status >> 4) & 7;
+  mask = '0;
+  mask[S] = 1'b1;
 
   // APB cycles from posting a CTRL write to its acceptance, from a write that changes nothing
   posted = cycle;
   apb_access(1'b1, stream_reg(S, OFFSET_CTRL), CTRL_ENABLE, 'hF, command);
   lead = command.accept_cycle - posted;
 
-  edges_hit = 0;
   for (int g = 0; g < FLUSHES; g++) begin
-    for (int j = (g == 0) ? 0 : 1; j < PER_GENERATION; j++) begin
+    for (int j = (g == 0) ? 0 : 1; j < PER_GENERATION - 1; j++) begin
       feedback_rule(S, 0, PER_GENERATION * g + j, FB_HOLD);
       send_request(PORT, S, 0, PER_GENERATION * g + j, -1, STATUS_OK);
       generation_items[g].push_back(last_directed(PORT));
     end
     wait_quiet();
 
-    // the flush takes effect at the chosen offset of an epoch
-    target = (((cycle + lead + 64) >> 11) << 11) + offsets[g];
-    if (target < cycle + lead + 64) target += EPOCH_CYCLES;
-    wait_until(target - 1 - lead);
+    // the first two generations end frame 0, and their flushes meet its timeout
+    frame = 0;
+    timeout_cycle = -1;
+    if (g < 2) begin
+      send_frame_end(mask);
+      frame = 1;
+      timeout_cycle = fe_last_cycle + fb_timeout_cycles;
+    end
+
+    // the flush, with a request of the stream accepted in the cycle of the write
+    if (g == 0) posted = timeout_cycle - 1 - lead;
+    else if (g == 1) posted = timeout_cycle - lead;
+    else posted = cycle + 40;
+    feedback_rule(S, frame, PER_GENERATION * g + PER_GENERATION - 1, FB_HOLD);
+    send_request(PORT, S, frame, PER_GENERATION * g + PER_GENERATION - 1, posted + lead,
+                 STATUS_OK);
+    meeting = last_directed(PORT);
+    generation_items[g].push_back(meeting);
+    if (g == 2) generation_items[g][0].fb_release = posted + lead + 1;
+    wait_until(posted);
     apb_access(1'b1, stream_reg(S, OFFSET_CTRL), CTRL_ENABLE | CTRL_FLUSH, 'hF, command);
     flushed = command.accept_cycle + 1;
-    if (flushed % EPOCH_CYCLES == 0 || flushed % EPOCH_CYCLES == EPOCH_CYCLES - 1) edges_hit++;
-    flush_end = entry_death(flushed);
-    if (flushed + guard_cycles > flush_end) flush_end = flushed + guard_cycles;
-    active = flush_end + guard_cycles;
-    $display("flush %0d from @%0d (offset %0d in its epoch) ends @%0d, ACTIVE again @%0d", g + 1,
-             flushed, flushed % EPOCH_CYCLES, flush_end, active);
+    active = flushed + 2 * guard_cycles;
+    $display("flush %0d takes effect @%0d, frame timeout @%0d, ACTIVE again @%0d", g + 1,
+             flushed, timeout_cycle, active);
     wait_cycles(16);
+    expect_accepted(meeting, command.accept_cycle);
+    if (g < 2 && timeout_cycle != flushed - g) begin
+      note_mismatch($sformatf("flush %0d took effect @%0d, placed for @%0d", g + 1, flushed,
+                              timeout_cycle + g));
+    end
+    if (g == 2) expect_feedback_at(generation_items[g][0], flushed);
     expect_word(S, OFFSET_STATUS, 'h7F, 3 | (((first_generation + g + 1) & 7) << 4),
                 "STATUS after the flush");
+    if (g == 0) expect_word(S, OFFSET_ERROR, 1 << ERR_FB_TIMEOUT, 0,
+                            "ERROR after a flush in the timeout cycle");
+    if (g == 1) expect_word(S, OFFSET_ERROR, 1 << ERR_FB_TIMEOUT, 1 << ERR_FB_TIMEOUT,
+                            "ERROR after a flush one cycle after the timeout");
 
     // one cycle before ACTIVE, and the first block of the next generation in that cycle
     send_request(PORT, S, 0, PROBE_BLOCK, active - 1, STATUS_INACTIVE);
@@ -220,7 +253,6 @@ task automatic test_flush_generations();
     expect_accepted(item, active - 1);
     expect_accepted(generation_items[g + 1][0], active);
   end
-  if (edges_hit == 0) note_mismatch("no flush took effect in the first or last cycle of an epoch");
 
   // the rest of the current generation's blocks
   for (int j = 1; j < PER_GENERATION; j++) begin
@@ -236,29 +268,38 @@ task automatic test_flush_generations();
   apb_read(stream_reg(S, OFFSET_LEDGER_OUTSTANDING), outstanding);
   apb_read(stream_reg(S, OFFSET_LEDGER_INFLIGHT), inflight);
 
-  // the late feedback of all nine old generations counts nothing
+  // the late feedback of all nine old generations retires stale entries and counts nothing
   for (int g = 0; g < FLUSHES; g++) begin
     for (int k = 0; k < generation_items[g].size(); k++) begin
-      generation_items[g][k].fb_release = cycle + 4 + 3 * k + 12 * g;
+      if (generation_items[g][k].fb_accept_cycle < 0) begin
+        generation_items[g][k].fb_release = cycle + 4 + 3 * k + 16 * g;
+      end
     end
   end
   wait_quiet();
   for (int g = 0; g < FLUSHES; g++) begin
     for (int k = 0; k < generation_items[g].size(); k++) begin
-      if (generation_items[g][k].fb_accept_cycle < active) begin
-        note_mismatch($sformatf("late feedback of generation %0d block %0d accepted @%0d", g,
-                                generation_items[g][k].block,
-                                generation_items[g][k].fb_accept_cycle));
+      if (generation_items[g][k].fb_accept_cycle < 0) begin
+        note_mismatch($sformatf("feedback of generation %0d block %0d never sent", g,
+                                generation_items[g][k].block));
       end
     end
   end
-  expect_word(S, OFFSET_ERROR, 'h3FF, 1 << ERR_UNKNOWN_FB, "ERROR after the late feedback");
+  $display("port %0d accepted %0d requests in all, entries of its request 0 die at request %0d",
+           PORT, port_accepted[PORT], entry_death(0));
+  expect_word(S, OFFSET_ERROR, 'h3FF, 0, "ERROR after the late feedback");
   expect_word(S, OFFSET_FULLNESS, -1, fullness, "FULLNESS after the late feedback");
   expect_word(S, OFFSET_LEDGER_COMMITTED, -1, committed,
               "LEDGER_COMMITTED after the late feedback");
   expect_word(S, OFFSET_LEDGER_OUTSTANDING, -1, outstanding,
               "LEDGER_OUTSTANDING after the late feedback");
   expect_word(S, OFFSET_LEDGER_INFLIGHT, -1, inflight, "LEDGER_INFLIGHT after the late feedback");
+
+  // a second copy of one of them finds its entry retired
+  item = generation_items[1][0];
+  send_extra_feedback(PORT, item.tag, S, item.frame, item.block, 100, cycle + 4);
+  wait_quiet();
+  expect_word(S, OFFSET_ERROR, 'h3FF, 1 << ERR_UNKNOWN_FB, "ERROR after a repeated feedback");
   check_registers(S, 1);
 
   // the current generation's feedback counts
@@ -277,7 +318,7 @@ task automatic test_flush_generations();
   expect_word(S, OFFSET_FULLNESS, -1, fullness + bits,
               "FULLNESS after the current generation's feedback");
 
-  // three frames of traffic, the first from block 40 on
+  // three frames of traffic, the first after the blocks already sent
   stream_skip_from[S] = 0;
   stream_skip_to[S] = PER_GENERATION * (FLUSHES + 1);
   run_traffic(S, 1, 3, FE_FREE);
@@ -286,9 +327,9 @@ endtask
 
 // LOST FEEDBACK
 // Stream 5 shares port 1 with stream 1. In the second of two runs from reset, stream 5 loses every
-// feedback for four frames of 300 blocks, about 1,200 blocks over seven entry ages, far more than
-// the port's 384 entries would hold if entries did not age. Every port has a feedback lag of 255
-// blocks, and GUARD_CYCLES and FB_TIMEOUT keep their reset values.
+// feedback for four frames of 300 blocks, about 1,200 blocks over eight entry lives of the port,
+// far more than the port's 384 entries would hold if entries did not age. Every port has a
+// feedback lag of 255 blocks, and GUARD_CYCLES and FB_TIMEOUT keep their reset values.
 task automatic test_lost_feedback();
   localparam int COUNT = 8;
   localparam int BLOCKS = 300;
@@ -306,7 +347,7 @@ task automatic test_lost_feedback();
   for (int run = 0; run < 2; run++) begin
     reset_block();
     set_guard(30000);
-    set_fb_timeout(16000);
+    set_fb_timeout(13000);
     apb_write(REG_MAD_MAX, 'h7FFF);
     apb_write(REG_VOD_MAX, 'h7FFFFF);
     apb_write(REG_P0_MAX, 'hF0);
@@ -330,26 +371,26 @@ task automatic test_lost_feedback();
       if (run == 1 && expect_queue[victim_port].size() > 0) begin
         newest = expect_queue[victim_port][$];
         if (newest.stream == VICTIM) begin
-          if (first_loss < 0) first_loss = newest.accept_cycle;
-          last_loss = newest.accept_cycle;
+          if (first_loss < 0) first_loss = newest.port_number;
+          last_loss = newest.port_number;
         end
       end
       if (cycle % 1024 == 0) begin
         live = 0;
-        for (int t = 0; t < TAG_COUNT; t++) live += tag_is_live(victim_port, t, cycle);
+        for (int t = 0; t < TAG_COUNT; t++) live += tag_is_live(victim_port, t);
         if (live > most_live) most_live = live;
       end
     end
     fe_mode = FE_OFF;
     check_registers(0, COUNT);
-    $display("run %0d: port %0d held at most %0d entries by the testbench's count", run,
+    $display("run %0d: port %0d held at most %0d live entries by the testbench's count", run,
              victim_port, most_live);
     if (run == 0) begin
       for (int s = 0; s < NUM_STREAMS; s++) reference_log[s] = qp_log[s];
     end else begin
-      $display("stream %0d lost %0d feedbacks of requests from @%0d to @%0d, %0.1f entry ages",
-               VICTIM, feedback_dropped - lost_before, first_loss, last_loss,
-               real'(last_loss - first_loss) / 16384.0);
+      $display("stream %0d lost %0d feedbacks of port %0d requests %0d to %0d, %0.1f entry lives",
+               VICTIM, feedback_dropped - lost_before, victim_port, first_loss, last_loss,
+               real'(last_loss - first_loss) / 320.0);
       if (feedback_dropped - lost_before < 2 * 384) begin
         note_mismatch($sformatf("stream %0d lost only %0d feedbacks", VICTIM,
                                 feedback_dropped - lost_before));
