@@ -128,9 +128,11 @@ Second review
      - ``gating``, ``meetings``
    * - lost feedback leaks ledger entries until the port stops
      - high
-     - not fixed yet, the reuse count is in the tag for the later aging of
-       entries
-     - still open, listed in README known issues
+     - entries age by their port's accepted requests and die 289 to 320
+       requests after their own, so a port holds at most 320 live entries
+       (interface specification, Entry age)
+     - ``lost_feedback`` (1,200 lost blocks on a shared port), ``age_edges``
+       (feedback one cycle before, in and after a death)
    * - a held stream blocks its port and changes other streams' QPs
      - high
      - no head is ever blocked by a hold, as above
@@ -138,8 +140,11 @@ Second review
        the flushed stream, every other stream matches)
    * - a request issued after a flush took the new generation
      - high
-     - the generation is captured at acceptance
-     - ``gating`` (old-generation feedback after a restart)
+     - the generation is captured at acceptance, and a flush makes every
+       entry of the stream stale
+     - ``gating`` (old-generation feedback after a restart),
+       ``flush_generations`` (a request in the cycle of each flush write, and
+       the feedback of nine generations after the last restart)
    * - whether a frame times out depended on other streams' jobs
      - medium
      - the timeout runs in the ledger from the stream's own frame end

@@ -42,14 +42,16 @@ test thread never races the clock edge.
   slots times the slot spacing). The bits follow
   S = xi1 * sqrt((sigma * sqrt(VOD) + sqrt(MAD)) / Q) + xi2 with
   Q = 2^((QP - 4) / 6), drifting sigma, xi1 and xi2, and 15% noise per block.
-  A test can drop a feedback, hold it until a chosen cycle, or inject feedback
-  with a bogus tag or an unknown block, either in a free cycle or ahead of the
-  port's scheduled feedback. The bits fed back are summed per stream and frame
+  A test can drop a feedback or every feedback of a stream, hold it until a
+  chosen cycle, or inject feedback with a bogus tag or an unknown block,
+  either in a free cycle or ahead of the port's scheduled feedback. The bits fed back are summed per stream and frame
   for the accuracy test.
 * Scoreboard. Each port keeps a queue of expected responses. Every response
   is checked for QP, status, stream, frame and block, exactly once and in port
-  order, and its tag is then bound in the model. A tag given again while its
-  entry still waits for feedback is an error. The latency from acceptance to
+  order, and its tag is then bound in the model. The testbench numbers each
+  port's accepted requests from reset, as the block does for the age of its
+  entries, and a tag given again while its entry is live (its feedback not
+  sent, and the request that ends its life not yet accepted) is an error. The latency from acceptance to
   the first cycle the response is valid is measured on every response and
   bounded at 40 cycles in tests that run at the specified load. Where a test
   asks for it, the QP of every served response is also compared with the
@@ -249,6 +251,37 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - a feedback that never comes, one accepted in the timeout cycle (does
        not count) and one a cycle earlier (counts), the FB_TIMEOUT error bit,
        later QPs, and the history entry through the debug window
+   * - ``age_edges``
+     - stream 0 and a filler stream alone on port 0, guard 2,000, five held
+       entries of stream 0 at port requests 31, 32, 64, 96 and 128, the last
+       two gated
+     - the request that ends each entry's life placed in an exact cycle, with
+       the feedback one cycle before it (counts), in its cycle and one cycle
+       after it (unknown feedback, UNKNOWN_FB, LEDGER registers and FULLNESS
+       unchanged), the same for gated entries, and the frame with dead blocks
+       ending only through its timeout; the test checks these registers
+       against its own expectations as well as the model's
+   * - ``flush_generations``
+     - stream 3 alone on port 3, guard 1,000, FB_TIMEOUT 600, nine flushes
+       with restart, every generation leaving held feedback on blocks of its
+       own
+     - each flush's end from a request one cycle before the stream is ACTIVE
+       again (INACTIVE) and one in that cycle (OK), a request accepted in the
+       cycle of each flush write, feedback in the cycle a flush takes effect,
+       a flush in the cycle of a frame's timeout (no FB_TIMEOUT) and one cycle
+       after it (FB_TIMEOUT); after the last restart the held feedback of all
+       nine generations retires stale entries without an error and changes
+       no LEDGER register or FULLNESS, a repeated one is unknown, the current
+       generation's counts, and three frames of traffic follow
+   * - ``lost_feedback``
+     - eight streams, streams 1 and 5 on port 1, N = 300, four frames, every
+       port 255 blocks behind, reset values of GUARD_CYCLES and FB_TIMEOUT,
+       twice from reset; in the second run every feedback of stream 5 is
+       dropped (about 1,200 blocks, eight entry lives of the port)
+     - every other stream's QP sequence identical in both runs, both runs
+       matching the model, latency at most 40 and no request stall, errors
+       charged to stream 5 only (FB_TIMEOUT), the number of lost feedbacks
+       and the testbench's count of live entries on port 1 printed
 
 Cover points
 ------------
@@ -357,12 +390,22 @@ Design review cases
      - ``gating``, ``isolation``, ``meetings``
    * - a timeout depending on other streams' jobs
      - ``timeout``, ``meetings``
+   * - lost feedback filling a port's entries
+     - ``lost_feedback``, ``age_edges``
+   * - a flushed generation's feedback counting for a later generation
+     - ``flush_generations``
 
 Not yet checked
 ---------------
 
 * ``accuracy`` does not yet reach the error-ratio target and is listed in
   ``dv/tests/known_issues`` with its figures until it does.
+* ``age_edges``, ``flush_generations`` and ``lost_feedback`` check the entry
+  age and flush rules of the interface specification (Entry age, Flush),
+  which the RTL does not implement yet. They are listed in
+  ``dv/tests/known_issues`` with the failures they show until it does.
+* Feedback sent before its response has left is not checked, because the
+  model cannot tell when the block produces a response.
 * A flush now ends the timers of the stream's frames (interface
   specification, "Feedback"), so ``isolation`` passes.
 * ``isolation_collide`` shows the accepted limitation that a coder delaying
