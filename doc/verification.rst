@@ -404,6 +404,10 @@ Not yet checked
   age and flush rules of the interface specification (Entry age, Flush),
   which the RTL does not implement yet. They are listed in
   ``dv/tests/known_issues`` with the failures they show until it does.
+* ``smoke``, ``reset_registers``, ``reset_quiet`` and ``regs_header`` read
+  the reset value of ``FB_TIMEOUT``, which the RTL and
+  ``sw/include/mrc_regs.h`` still give as 16,000 against the specification's
+  13,000. They are known issues until both follow it.
 * Feedback sent before its response has left is not checked, because the
   model cannot tell when the block produces a response.
 * A flush now ends the timers of the stream's frames (interface
