@@ -32,17 +32,13 @@ module mrc_alloc_checker
     input logic           [ LEVEL_W-1:0] record_level
 );
 
-  // Assertions start one cycle after reset release, because at the release
-  // edge the sampled values still come from reset.
   logic armed_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-    end else begin
-      armed_q <= 1'b1;
-    end
-  end
+  mrc_checker_arm u_arm (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .armed_q(armed_q)
+  );
 
   // JOB TRACKING
   logic handoff;
@@ -224,12 +220,12 @@ bind mrc_alloc mrc_alloc_checker u_mrc_alloc_checker (
     .alloc_regs_job_done_stream   (alloc_regs_job_done_stream),
     .alloc_regs_commit_done_valid (alloc_regs_commit_done_valid),
     .alloc_regs_commit_done_stream(alloc_regs_commit_done_stream),
-    .commit_report                (commit_report_q),
-    .commit_held                  (commit_q.valid),
+    .commit_report                (commit_report),
+    .commit_held                  (commit.valid),
     .budget_done_valid            (budget_done_valid),
     .budget_done_lo               (budget_done_lo),
     .share_write                  (u_budget.share_write),
-    .share_level                  (u_budget.share_level_q),
+    .share_level                  (u_budget.share_level),
     .adjust_valid                 (u_budget.adjust_valid),
     .adjust_level                 (u_budget.adjust_level),
     .record_level                 (u_budget.level_q)
