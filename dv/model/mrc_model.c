@@ -25,6 +25,8 @@ enum {
 
 #define NO_CYCLE (-1LL)
 #define ALLOC_LIMIT ((1LL << 20) - 1)
+#define AGE_GROUP_SHIFT 5  // a port's requests age in groups of 32
+#define ENTRY_AGE_GROUPS 10
 
 enum { STATE_DISABLED = 0, STATE_STARTING = 1, STATE_ACTIVE = 2, STATE_FLUSHING = 3 };
 
@@ -217,6 +219,8 @@ typedef struct {
   int64_t alloc;
   int qp, status, twin_qp;
   int bound, tag, retired;
+  long long port_number;   // requests its port accepted before it since reset
+  long long death_number;  // the port's request whose acceptance ends its entry
 } request_entry;
 
 typedef struct {
@@ -236,6 +240,7 @@ static struct {
   stream_state streams[MAX_STREAMS];
   request_entry* requests;
   int request_count, request_capacity;
+  long long port_requests[MAX_PORTS];
   int live[MAX_PORTS][TAG_SLOTS];
   watch global_words[GLOBAL_WORD_COUNT];
   int faults;
@@ -648,6 +653,14 @@ static ledger_frame* open_frame(stream_state* s, uint64_t frame) {
   return NULL;
 }
 
+// ENTRY AGE
+// Each port numbers its accepted requests, gated ones included, and the entry
+// of request n dies when the port accepts the first request of age group
+// floor(n / 32) + 10.
+static long long entry_death(long long port_number) {
+  return ((port_number >> AGE_GROUP_SHIFT) + ENTRY_AGE_GROUPS) << AGE_GROUP_SHIFT;
+}
+
 // STREAM STATES
 static void start_stream(stream_state* s, long long cycle) {
   int index = (int)(s - model.streams);
@@ -706,7 +719,7 @@ static void enter_flush(stream_state* s, long long cycle) {
   s->inflight = 0;
   s->commit_pending = 0;
   s->commit_carried = 0;
-  if (cycle <= s->job_pending_until) s->job_frame_uncertain = 1;
+  s->job_frame_uncertain = 1;
   trace(s, cycle, "FLUSHING generation %llu", (unsigned long long)s->generation);
   refresh(s, cycle);
 }
@@ -1573,7 +1586,13 @@ int mrcm_request(long long cycle, int port, int stream, int frame, int block, in
   entry->vod = (uint32_t)vod & 0xFFFFFF;
   entry->p0 = (uint32_t)p0 & 0xFF;
   entry->tag = -1;
-  if (port < 0 || port >= model.num_ports) fault("request on port %d", port);
+  if (port < 0 || port >= model.num_ports) {
+    fault("request on port %d", port);
+    entry->death_number = NO_CYCLE;
+  } else {
+    entry->port_number = model.port_requests[port]++;
+    entry->death_number = entry_death(entry->port_number);
+  }
 
   if (entry->stream >= model.num_streams) {
     entry->status = STATUS_STREAM;
@@ -1629,6 +1648,18 @@ int mrcm_request(long long cycle, int port, int stream, int frame, int block, in
   return id;
 }
 
+// The entry that holds a tag index, or -1. An entry is dead from the
+// acceptance of its port's request death_number on, and gives its index up
+// whether or not its feedback ever comes.
+static int live_entry(int port, int index) {
+  int id = model.live[port][index];
+  if (id >= 0 && model.port_requests[port] > model.requests[id].death_number) {
+    model.live[port][index] = -1;
+    id = -1;
+  }
+  return id;
+}
+
 void mrcm_response(int port, int id, int tag) {
   if (id < 0 || id >= model.request_count) {
     fault("response for unknown request id %d", id);
@@ -1639,9 +1670,10 @@ void mrcm_response(int port, int id, int tag) {
   if (port != entry->port) fault("request %d answered on port %d, sent on %d", id, port, entry->port);
   if (entry->bound) fault("request %d answered twice", id);
   if (port < 0 || port >= MAX_PORTS) return;
-  if (model.live[port][index] >= 0)
+  int holder = live_entry(port, index);
+  if (holder >= 0)
     fault("tag %03x on port %d given to request %d while request %d holds it", tag & 0xFFF, port,
-          id, model.live[port][index]);
+          id, holder);
   entry->bound = 1;
   entry->tag = tag & 0xFFF;
   model.live[port][index] = id;
@@ -1655,7 +1687,7 @@ void mrcm_feedback(long long cycle, int port, int tag, int stream, int frame, in
     return;
   }
   int index = tag & (TAG_SLOTS - 1);
-  int id = model.live[port][index];
+  int id = live_entry(port, index);
   request_entry* entry = id >= 0 ? &model.requests[id] : NULL;
   int matches = entry && entry->tag == (tag & 0xFFF) && entry->stream == (stream & 63) &&
                 entry->frame == (frame & 0xFFFF) && entry->block == (block & 0x3FFFF);
@@ -1919,7 +1951,7 @@ static void reset_globals(void) {
   static const uint32_t initial_qp[NUM_THRESHOLDS + 1] = {40, 35, 30, 25, 20, 15};
   memset(regs, 0, sizeof(*regs));
   regs->guard_cycles = 30000;
-  regs->fb_timeout = 16000;
+  regs->fb_timeout = 13000;
   regs->mad_max = 0xFFFF;
   regs->vod_max = 0xFFFFFF;
   regs->p0_max = 0xFF;
@@ -1944,6 +1976,7 @@ void mrcm_init(int num_ports, int num_streams) {
   build_tables();
   reset_globals();
   memset(model.live, 0xFF, sizeof(model.live));
+  memset(model.port_requests, 0, sizeof(model.port_requests));
   memset(model.streams, 0, sizeof(model.streams));
   for (int i = 0; i < MAX_STREAMS; i++) {
     stream_state* s = &model.streams[i];

@@ -95,7 +95,7 @@ module tb;
   int mismatches;
   int model_disagreements;
   int guard_cycles = 30000;
-  int fb_timeout_cycles = 16000;
+  int fb_timeout_cycles = 13000;
   real plant_noise = 0.15;
 
   // PORT STATE
@@ -114,7 +114,8 @@ module tb;
   block_item held_queue[NUM_PORTS][$];
   feedback_item extra_queue[NUM_PORTS][$];
   feedback_item port_feedback[NUM_PORTS];
-  bit tag_live[NUM_PORTS][TAG_COUNT];
+  block_item tag_holder[NUM_PORTS][TAG_COUNT];  // last response given the tag
+  longint port_accepted[NUM_PORTS];  // requests accepted since reset
   longint head_valid_cycle[NUM_PORTS];
 
   // STREAM STATE
@@ -135,6 +136,7 @@ module tb;
   bit stream_had_fe[NUM_STREAMS];
   longint stream_last_fe[NUM_STREAMS];
   longint stream_active_cycle[NUM_STREAMS];
+  bit stream_feedback_lost[NUM_STREAMS];  // every feedback of the stream is dropped
   longint qp_log[NUM_STREAMS][$];
 
   typedef struct {
@@ -227,6 +229,7 @@ module tb;
   `include "tests_rate.svh"
   `include "tests_regs.svh"
   `include "tests_coverage.svh"
+  `include "tests_ledger_age.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -276,6 +279,9 @@ module tb;
       "full_fifos": test_full_fifos();
       "budget_limits": test_budget_limits();
       "long_fit": test_long_fit();
+      "age_edges": test_age_edges();
+      "flush_generations": test_flush_generations();
+      "lost_feedback": test_lost_feedback();
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end
