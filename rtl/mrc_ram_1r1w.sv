@@ -65,7 +65,7 @@ module mrc_ram_1r1w #(
   if (ROWS > 1) begin : g_select
 
     logic [ROW_W-1:0] read_row_q;
-    logic [TILE_WIDTH-1:0] read_row_data;
+    logic [WIDTH-1:0] read_row_data;
 
     always_ff @(posedge clk) begin
       if (re) begin
@@ -78,12 +78,12 @@ module mrc_ram_1r1w #(
       read_row_data = '0;
       for (int row = 0; row < ROWS; row++) begin
         if (read_row_q == ROW_W'(row)) begin
-          read_row_data = row_rdata[row];
+          read_row_data = row_rdata[row][WIDTH-1:0];
         end
       end
     end
 
-    assign rdata = read_row_data[WIDTH-1:0];
+    assign rdata = read_row_data;
 
   end else begin : g_single_row
 
