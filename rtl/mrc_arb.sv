@@ -3,7 +3,11 @@ module mrc_arb
   import mrc_pkg::*;
 #(
     parameter int unsigned NUM_PORTS   = DEF_NUM_PORTS,
-    parameter int unsigned NUM_STREAMS = DEF_NUM_STREAMS
+    parameter int unsigned NUM_STREAMS = DEF_NUM_STREAMS,
+    // verilator lint_off VARHIDDEN
+    // The age group size takes the package value unless a build overrides it.
+    parameter int unsigned AGE_GROUP_LSB = mrc_pkg::AGE_GROUP_LSB
+    // verilator lint_on VARHIDDEN
 ) (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -34,6 +38,9 @@ module mrc_arb
     input  logic        [NUM_PORTS-1:0]               ledger_arb_free_valid,
     input  mrc_tag_t    [NUM_PORTS-1:0]               ledger_arb_free_tag,
     output logic        [NUM_PORTS-1:0]               arb_ledger_take,
+    output mrc_take_t   [NUM_PORTS-1:0]               arb_ledger_take_entry,
+    output logic        [NUM_PORTS-1:0]               arb_ledger_age_valid,
+    output logic        [NUM_PORTS-1:0][AGE_GROUP_W-1:0] arb_ledger_age_group,
 
     // Block pipeline
     output logic                        arb_blk_issue_valid,
@@ -55,17 +62,20 @@ module mrc_arb
   localparam int unsigned CREDIT_W = $clog2(RSP_FIFO_DEPTH + 1);
   localparam int unsigned HOLD_W = (ISSUE_INTERVAL > 2) ? $clog2(ISSUE_INTERVAL) : 1;
   localparam int unsigned RSP_QUEUE_DEPTH = RSP_FIFO_DEPTH - 1;  // the output register holds one
+  localparam int unsigned NUMBER_W = AGE_GROUP_LSB + AGE_GROUP_W;  // request number, modulo
   localparam bit SPARSE_STREAMS = NUM_STREAMS < (1 << STREAM_W);
 
   localparam logic [HELD_W-1:0] HELD_FULL = HELD_W'(REQ_FIFO_DEPTH);
   localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(RSP_FIFO_DEPTH);
   localparam logic [HOLD_W-1:0] HOLD_START = HOLD_W'(ISSUE_INTERVAL - 1);
   localparam logic [PORT_W-1:0] LAST_PORT = PORT_W'(NUM_PORTS - 1);
+  localparam logic [NUMBER_W-1:0] GROUP_OFFSET_MASK = NUMBER_W'((1 << AGE_GROUP_LSB) - 1);
 
   typedef struct packed {
     mrc_req_t req;
     mrc_status_e gate;
     logic [GEN_W-1:0] gen;
+    logic [AGE_GROUP_W-1:0] group;
   } arb_entry_t;
 
   if (NUM_PORTS < 1 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
@@ -99,6 +109,9 @@ module mrc_arb
   logic [NUM_PORTS-1:0] full_q;
   logic [NUM_PORTS-1:0] in_valid_q;
   mrc_req_t [NUM_PORTS-1:0] in_req_q;
+  logic [NUM_PORTS-1:0][NUMBER_W-1:0] number_q;  // requests accepted since reset
+  logic [NUM_PORTS-1:0][AGE_GROUP_W-1:0] in_group_q;
+  logic [NUM_PORTS-1:0] in_group_first_q;  // first request of its age group
 
   // The reset term of the ready output is left out here because every flop
   // this feeds is held in reset while rst_n is low.
@@ -119,6 +132,29 @@ module mrc_arb
       end
     end
   end
+
+  // ACCEPTANCE NUMBER AND AGE GROUP
+  // Gated requests are numbered too. The first request of a group ends the
+  // life of the entries ENTRY_AGE_GROUPS groups older, which the ledger is
+  // told from the input register, one cycle after the acceptance.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      number_q         <= '0;
+      in_group_q       <= '0;
+      in_group_first_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (req_accept[port]) begin
+          number_q[port]         <= number_q[port] + 1'b1;
+          in_group_q[port]       <= AGE_GROUP_W'(number_q[port] >> AGE_GROUP_LSB);
+          in_group_first_q[port] <= (number_q[port] & GROUP_OFFSET_MASK) == '0;
+        end
+      end
+    end
+  end
+
+  assign arb_ledger_age_valid = in_valid_q & in_group_first_q;
+  assign arb_ledger_age_group = in_group_q;
 
   // GATING
   logic [NUM_PORTS-1:0][INDEX_W-1:0] in_index;
@@ -163,6 +199,7 @@ module mrc_arb
     assign in_entry[port].req = in_req_q[port];
     assign in_entry[port].gate = in_gate[port];
     assign in_entry[port].gen = gen_accept_q[in_index[port]];
+    assign in_entry[port].group = in_group_q[port];
   end
 
   // GATING ERRORS
@@ -403,7 +440,9 @@ module mrc_arb
   logic [PORT_W-1:0] grant_port;
   logic [PORT_W-1:0] rr_next_q;
   logic [HOLD_W-1:0] hold_q;
-  arb_entry_t grant_entry;
+  // verilator lint_off UNUSEDSIGNAL
+  arb_entry_t grant_entry;  // its age group goes to the ledger from each port's head
+  // verilator lint_on UNUSEDSIGNAL
   logic [INDEX_W-1:0] grant_index;
   logic grant_known;
   logic grant_served;
@@ -418,6 +457,14 @@ module mrc_arb
     assign issuable[port] = head_valid[port] && head_sample_valid[port] &&
         (credit_q[port] != '0) && ledger_arb_free_valid[port] &&
         !(head_known && blk_busy_q[head_index]);
+
+    // An entry taken after a flush of its request's stream took effect is
+    // stale from the take. The generation compare is exact here, because an
+    // ungated request keeps its stream busy and so in FLUSHING until it is
+    // issued, and a gated one is made stale by its writeback anyway.
+    assign arb_ledger_take_entry[port].stream = head_entry[port].req.stream;
+    assign arb_ledger_take_entry[port].group = head_entry[port].group;
+    assign arb_ledger_take_entry[port].stale = head_entry[port].gen != regs_stream_gen[head_index];
   end
 
   assign candidate = (hold_q == '0) ? issuable : '0;

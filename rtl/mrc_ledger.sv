@@ -5,8 +5,10 @@ module mrc_ledger
     parameter int unsigned NUM_PORTS = DEF_NUM_PORTS,
     parameter int unsigned NUM_STREAMS = DEF_NUM_STREAMS,
     // verilator lint_off VARHIDDEN
-    // The pool depth takes the package value unless a build overrides it.
-    parameter int unsigned LEDGER_DEPTH = mrc_pkg::LEDGER_DEPTH
+    // The pool depth and entry life take the package values unless a build
+    // overrides them.
+    parameter int unsigned LEDGER_DEPTH = mrc_pkg::LEDGER_DEPTH,
+    parameter int unsigned ENTRY_AGE_GROUPS = mrc_pkg::ENTRY_AGE_GROUPS
     // verilator lint_on VARHIDDEN
 ) (
     input logic clk,
@@ -36,6 +38,9 @@ module mrc_ledger
     output logic        [NUM_PORTS-1:0]               ledger_arb_free_valid,
     output mrc_tag_t    [NUM_PORTS-1:0]               ledger_arb_free_tag,
     input  logic        [NUM_PORTS-1:0]               arb_ledger_take,
+    input  mrc_take_t   [NUM_PORTS-1:0]               arb_ledger_take_entry,
+    input  logic        [NUM_PORTS-1:0]               arb_ledger_age_valid,
+    input  logic        [NUM_PORTS-1:0][AGE_GROUP_W-1:0] arb_ledger_age_group,
 
     // Block pipeline
     input  logic                     arb_blk_issue_valid,
@@ -64,6 +69,7 @@ module mrc_ledger
 
   localparam int unsigned INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned DELTA_W = BITS_W + 1;
+  localparam int unsigned FLUSH_DELAY = 3;  // flush to the timer, see FLUSH
 
   if (NUM_STREAMS > MAX_STREAMS || NUM_PORTS > MAX_PORTS) begin : g_size_check
     $error("mrc_ledger: NUM_STREAMS or NUM_PORTS beyond the package limits");
@@ -79,16 +85,21 @@ module mrc_ledger
   logic fe_expire_now;
   logic fe_expire_next;
 
-  // FEEDBACK PIPELINE
+  // FLUSH
   logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_q;  // generation of the cycle before
-  logic [NUM_PORTS-1:0][STREAM_W-1:0] fb_stream_s1;
-  logic [NUM_PORTS-1:0][GEN_W-1:0] gen_accept_s2;
+  logic [NUM_STREAMS-1:0] flush_now;
+  logic flush_valid;
+  logic [STREAM_W-1:0] flush_stream;
+  logic [FLUSH_DELAY:1] flush_valid_q;
+  logic [FLUSH_DELAY:1][STREAM_W-1:0] flush_stream_q;
+  logic [NUM_STREAMS-1:0] stream_flush;
+
+  // FEEDBACK PIPELINE
   logic [NUM_PORTS-1:0] match_valid_s2;
   logic [NUM_PORTS-1:0] match_hit_s2;
   mrc_fb_t [NUM_PORTS-1:0] match_fb_s2;
-  logic [NUM_PORTS-1:0][GEN_W-1:0] match_gen_s2;
+  logic [NUM_PORTS-1:0] match_stale_s2;
   logic [NUM_PORTS-1:0][ALLOC_W-1:0] match_alloc_s2;
-  logic [NUM_PORTS-1:0] match_kill_s2;
   logic [NUM_PORTS-1:0] count_s2;
   logic [NUM_PORTS-1:0] unknown_s2;
   logic [NUM_PORTS-1:0][DELTA_W-1:0] delta_s2;  // bits minus allocation
@@ -168,14 +179,52 @@ module mrc_ledger
   assign fe_expire_now = fb_timeout_q2 == '0;
   assign fe_expire_next = fb_timeout_q2 == CYCLES_W'(1);
 
-  always_ff @(posedge clk) begin
-    gen_q <= regs_stream_gen;
+  // FLUSH
+  // A flush takes effect in the cycle its stream's generation advances, and
+  // one APB write flushes one stream, so at most one stream flushes in a
+  // cycle. The pools take it one cycle later, so the stale flags show it from
+  // the match stage of feedback accepted in the flush's own cycle. The frame
+  // timers take it FLUSH_DELAY cycles later, in the cycle where a timeout of
+  // the flush's own cycle fires, so the flush wins over that timeout and over
+  // no earlier one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_q <= '0;
+    end else begin
+      gen_q <= regs_stream_gen;
+    end
+  end
+
+  always_comb begin
+    flush_stream = '0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      flush_now[stream] = gen_q[stream] != regs_stream_gen[stream];
+      if (flush_now[stream]) begin
+        flush_stream |= STREAM_W'(stream);
+      end
+    end
+  end
+
+  assign flush_valid = flush_now != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q  <= '0;
+      flush_stream_q <= '0;
+    end else begin
+      flush_valid_q  <= {flush_valid_q[FLUSH_DELAY-1:1], flush_valid};
+      flush_stream_q <= {flush_stream_q[FLUSH_DELAY-1:1], flush_stream};
+    end
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_flush
+    assign stream_flush[stream] = flush_valid_q[FLUSH_DELAY] &&
+        flush_stream_q[FLUSH_DELAY] == STREAM_W'(stream);
   end
 
   // POOLS AND FEEDBACK MATCH
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
 
-    logic [INDEX_W-1:0] lookup_index_s1;
     logic [STREAM_W-1:0] stream_s2;
     logic [INDEX_W-1:0] index_s2;
     logic in_range_s2;
@@ -185,32 +234,29 @@ module mrc_ledger
     logic owner_s2;
 
     mrc_ledger_pool #(
-        .DEPTH(LEDGER_DEPTH)
+        .DEPTH      (LEDGER_DEPTH),
+        .LIFE_GROUPS(ENTRY_AGE_GROUPS)
     ) u_pool (
         .clk           (clk),
         .rst_n         (rst_n),
         .free_valid    (ledger_arb_free_valid[port]),
         .free_tag      (ledger_arb_free_tag[port]),
         .take          (arb_ledger_take[port]),
+        .take_entry    (arb_ledger_take_entry[port]),
+        .age_valid     (arb_ledger_age_valid[port]),
+        .age_group     (arb_ledger_age_group[port]),
+        .flush_valid   (flush_valid_q[1]),
+        .flush_stream  (flush_stream_q[1]),
         .wb_valid      (blk_ledger_wb_valid && blk_ledger_wb.port == PORT_W'(port)),
         .wb            (blk_ledger_wb),
         .fb_valid      (ec_mrc_fb_valid[port]),
         .fb            (ec_mrc_fb[port]),
-        .fb_stream_s1  (fb_stream_s1[port]),
         .match_valid_s2(match_valid_s2[port]),
         .match_hit_s2  (match_hit_s2[port]),
         .match_fb_s2   (match_fb_s2[port]),
-        .match_gen_s2  (match_gen_s2[port]),
-        .match_alloc_s2(match_alloc_s2[port]),
-        .match_kill_s2 (match_kill_s2[port])
+        .match_stale_s2(match_stale_s2[port]),
+        .match_alloc_s2(match_alloc_s2[port])
     );
-
-    // generation in effect in the acceptance cycle
-    assign lookup_index_s1 = INDEX_W'(fb_stream_s1[port]);
-
-    always_ff @(posedge clk) begin
-      gen_accept_s2[port] <= gen_q[lookup_index_s1];
-    end
 
     // Slot state here already holds every frame end before the acceptance
     // cycle. A frame end of the acceptance cycle itself is in fe_apply now and
@@ -230,8 +276,8 @@ module mrc_ledger
     // never takes two feedbacks in one cycle.
     assign owner_s2 = stream_owner[index_s2] == PORT_W'(port);
 
-    assign count_s2[port] = match_hit_s2[port] && in_range_s2 && !match_kill_s2[port] &&
-        match_gen_s2[port] == gen_accept_s2[port] && slot_holds_s2 && !slot_expired_s2 && owner_s2;
+    assign count_s2[port] = match_hit_s2[port] && in_range_s2 && !match_stale_s2[port] &&
+        slot_holds_s2 && !slot_expired_s2 && owner_s2;
     assign unknown_s2[port] = match_valid_s2[port] && !match_hit_s2[port] && in_range_s2;
 
     // The difference for the correction is taken here, which leaves the
@@ -321,7 +367,7 @@ module mrc_ledger
         .setup_cfg       (alloc_ledger_cfg),
         .update_valid    (stream_update[stream]),
         .update_cfg      (alloc_ledger_update),
-        .flush           (gen_q[stream] != regs_stream_gen[stream]),
+        .flush           (stream_flush[stream]),
         .fe_valid        (fe_apply[stream]),
         .fe_next_frame   (regs_stream_frame[stream]),
         .fe_deadline     (fe_deadline),

@@ -2,15 +2,23 @@
 module mrc_ledger_pool
   import mrc_pkg::*;
 #(
-    parameter int unsigned DEPTH = LEDGER_DEPTH
+    parameter int unsigned DEPTH = LEDGER_DEPTH,
+    parameter int unsigned LIFE_GROUPS = ENTRY_AGE_GROUPS
 ) (
     input logic clk,
     input logic rst_n,
 
     // Free entry offer
-    output logic     free_valid,
-    output mrc_tag_t free_tag,
-    input  logic     take,
+    output logic      free_valid,
+    output mrc_tag_t  free_tag,
+    input  logic      take,
+    input  mrc_take_t take_entry,
+
+    // Entry age and flush
+    input logic                   age_valid,     // first request of an age group accepted
+    input logic [AGE_GROUP_W-1:0] age_group,
+    input logic                   flush_valid,   // flush that took effect in the cycle before
+    input logic [   STREAM_W-1:0] flush_stream,
 
     // Entry write from the block pipeline
     input logic    wb_valid,
@@ -19,13 +27,11 @@ module mrc_ledger_pool
     // Feedback and its match
     input  logic                   fb_valid,
     input  mrc_fb_t                fb,
-    output logic    [STREAM_W-1:0] fb_stream_s1,
     output logic                   match_valid_s2,
     output logic                   match_hit_s2,
     output mrc_fb_t                match_fb_s2,
-    output logic    [   GEN_W-1:0] match_gen_s2,
-    output logic    [ ALLOC_W-1:0] match_alloc_s2,
-    output logic                   match_kill_s2
+    output logic                   match_stale_s2,
+    output logic    [ ALLOC_W-1:0] match_alloc_s2
 );
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -39,22 +45,30 @@ module mrc_ledger_pool
     $error("mrc_ledger_pool: DEPTH exceeds the tag index range");
   end
 
+  if (LIFE_GROUPS < 1 || LIFE_GROUPS > (1 << AGE_GROUP_W)) begin : g_life_check
+    $error("mrc_ledger_pool: LIFE_GROUPS must be 1 to %0d", 1 << AGE_GROUP_W);
+  end
+
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
-    logic [GEN_W-1:0] gen;
     logic [FRAME_W-1:0] frame;
     logic [BLOCK_W-1:0] block;
     logic [ALLOC_W-1:0] alloc;
-    logic kill;
   } entry_t;
 
   // ENTRY STATE
-  logic [DEPTH-1:0] entry_live_q;  // taken and not yet retired
-  logic [DEPTH-1:0] entry_filled_q;  // payload written since the take
+  logic [DEPTH-1:0] entry_live_q;  // taken, neither retired nor dead
+  logic [DEPTH-1:0] entry_owed_q;  // taken, writeback still to come
+  logic [DEPTH-1:0] entry_stale_q;  // its feedback retires it but does not count
   logic [DEPTH-1:0][TAG_REUSE_W-1:0] entry_reuse_q;
+  logic [DEPTH-1:0][AGE_GROUP_W-1:0] entry_age_q;
+  logic [DEPTH-1:0][STREAM_W-1:0] entry_stream_q;
   logic [DEPTH-1:0] entry_take;
   logic [DEPTH-1:0] entry_fill;
   logic [DEPTH-1:0] entry_retire;
+  logic [DEPTH-1:0] entry_die;
+  logic [DEPTH-1:0] entry_flush;
+  logic [AGE_GROUP_W-1:0] dying_age;
 
   // FREE SELECTION
   logic [GROUPS-1:0][GROUP_W-1:0] group_free;
@@ -89,31 +103,52 @@ module mrc_ledger_pool
   entry_t entry_s2;
   logic [TAG_INDEX_W-1:0] index_s2;
   logic [LOOKUP_ROWS-1:0] lookup_live;
-  logic [LOOKUP_ROWS-1:0] lookup_filled;
+  logic [LOOKUP_ROWS-1:0] lookup_owed;
+  logic [LOOKUP_ROWS-1:0] lookup_stale;
   logic [LOOKUP_ROWS-1:0][TAG_REUSE_W-1:0] lookup_reuse;
   logic state_hit_s2;
   logic fields_hit_s2;
 
-  // TAKE, FILL AND RETIRE DECODE
+  // DEATH
+  // The entries of the age group LIFE_GROUPS before the one just begun die
+  // together. Groups compare modulo 2^AGE_GROUP_W, which is safe because
+  // every live entry is younger than LIFE_GROUPS groups.
+  assign dying_age = age_group - AGE_GROUP_W'(LIFE_GROUPS);
+
+  // TAKE, FILL, RETIRE, DEATH AND FLUSH DECODE
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
 
     assign entry_take[entry]   = take && free_tag.index == TAG_INDEX_W'(entry);
     assign entry_fill[entry]   = wb_valid && wb.tag.index == TAG_INDEX_W'(entry);
     assign entry_retire[entry] = match_hit_s2 && index_s2 == TAG_INDEX_W'(entry);
+    assign entry_die[entry]    = age_valid && entry_age_q[entry] == dying_age;
+    assign entry_flush[entry]  = flush_valid && entry_stream_q[entry] == flush_stream;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_live_q[entry] <= 1'b0;
-      end else if (entry_take[entry] || entry_retire[entry]) begin
+      end else if (entry_take[entry] || entry_retire[entry] || entry_die[entry]) begin
         entry_live_q[entry] <= entry_take[entry];
+      end
+    end
+
+    // An entry that dies before its writeback stays out of the free set until
+    // the writeback has landed, so the late write cannot clobber a new owner.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_owed_q[entry] <= 1'b0;
+      end else if (entry_take[entry] || entry_fill[entry]) begin
+        entry_owed_q[entry] <= entry_take[entry];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        entry_filled_q[entry] <= 1'b0;
-      end else if (entry_take[entry] || entry_fill[entry]) begin
-        entry_filled_q[entry] <= !entry_take[entry];
+        entry_stale_q[entry] <= 1'b0;
+      end else if (entry_take[entry]) begin
+        entry_stale_q[entry] <= take_entry.stale;
+      end else if (entry_flush[entry] || (entry_fill[entry] && wb.kill)) begin
+        entry_stale_q[entry] <= 1'b1;
       end
     end
 
@@ -125,13 +160,21 @@ module mrc_ledger_pool
       end
     end
 
+    // Age and stream matter only while the entry is live or owed.
+    always_ff @(posedge clk) begin
+      if (entry_take[entry]) begin
+        entry_age_q[entry]    <= take_entry.group;
+        entry_stream_q[entry] <= take_entry.stream;
+      end
+    end
+
   end
 
   // LOWEST FREE ENTRY PER GROUP
   always_comb begin
     group_free = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      group_free[entry/GROUP_W][entry%GROUP_W] = !entry_live_q[entry];
+      group_free[entry/GROUP_W][entry%GROUP_W] = !entry_live_q[entry] && !entry_owed_q[entry];
     end
   end
 
@@ -219,8 +262,6 @@ module mrc_ledger_pool
     end
   end
 
-  assign fb_stream_s1 = fb_q1.stream;
-
   // WRITEBACK AGE
   // An entry is matchable only by feedback accepted after the cycle of its
   // writeback. The writebacks of the acceptance cycle and of the cycle after
@@ -251,14 +292,7 @@ module mrc_ledger_pool
 
   assign wb_in_range = 32'(wb.tag.index) < DEPTH;
   assign write_addr = ADDR_W'(wb.tag.index);
-  assign write_entry = '{
-          stream: wb.stream,
-          gen: wb.gen,
-          frame: wb.frame,
-          block: wb.block,
-          alloc: wb.alloc,
-          kill: wb.kill
-      };
+  assign write_entry = '{stream: wb.stream, frame: wb.frame, block: wb.block, alloc: wb.alloc};
 
   mrc_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -294,27 +328,28 @@ module mrc_ledger_pool
 
   // Entry flags are read in this stage, after any retire of the cycle
   // before, so a duplicate feedback right behind its twin no longer matches.
-  // Rows past the last entry read as dead, so the lookup is defined for any
-  // tag.
+  // They hold the deaths and flushes up to the acceptance cycle and none
+  // later. Rows past the last entry read as dead, so the lookup is defined
+  // for any tag.
   assign lookup_live = LOOKUP_ROWS'(entry_live_q);
-  assign lookup_filled = LOOKUP_ROWS'(entry_filled_q);
+  assign lookup_owed = LOOKUP_ROWS'(entry_owed_q);
+  assign lookup_stale = LOOKUP_ROWS'(entry_stale_q);
   assign lookup_reuse = (LOOKUP_ROWS * TAG_REUSE_W)'(entry_reuse_q);
   assign state_hit_s2 = fb_in_range_q2 && !written_late_q2 && lookup_live[index_s2[ADDR_W-1:0]] &&
-      lookup_filled[index_s2[ADDR_W-1:0]] &&
+      !lookup_owed[index_s2[ADDR_W-1:0]] &&
       lookup_reuse[index_s2[ADDR_W-1:0]] == fb_q2.tag.reuse;
   assign fields_hit_s2 = entry_s2.stream == fb_q2.stream && entry_s2.frame == fb_q2.frame &&
       entry_s2.block == fb_q2.block;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^wb.port;  // decoded by the parent
+  assign unused_inputs = ^{wb.port, wb.gen};  // port decoded by the parent, gen not needed
   // verilator lint_on UNUSEDSIGNAL
 
   assign match_valid_s2 = fb_valid_q2;
   assign match_hit_s2   = fb_valid_q2 && state_hit_s2 && fields_hit_s2;
   assign match_fb_s2    = fb_q2;
-  assign match_gen_s2   = entry_s2.gen;
+  assign match_stale_s2 = lookup_stale[index_s2[ADDR_W-1:0]];
   assign match_alloc_s2 = entry_s2.alloc;
-  assign match_kill_s2  = entry_s2.kill;
 
 endmodule

@@ -276,6 +276,13 @@ package mrc_pkg;
     mrc_sample_t sample;
   } mrc_issue_t;
 
+  // mrc_arb to mrc_ledger with a take, kept by the entry in flops
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [AGE_GROUP_W-1:0] group;  // age group of the request's acceptance
+    logic stale;  // the stream was flushed after the request's acceptance
+  } mrc_take_t;
+
   // mrc_blk to mrc_ledger, the ledger entry write
   typedef struct packed {
     logic [PORT_W-1:0] port;

@@ -77,6 +77,9 @@ module mrc_top
   logic               [  NUM_PORTS-1:0]               ledger_arb_free_valid;
   mrc_tag_t           [  NUM_PORTS-1:0]               ledger_arb_free_tag;
   logic               [  NUM_PORTS-1:0]               arb_ledger_take;
+  mrc_take_t          [  NUM_PORTS-1:0]               arb_ledger_take_entry;
+  logic               [  NUM_PORTS-1:0]               arb_ledger_age_valid;
+  logic               [  NUM_PORTS-1:0][AGE_GROUP_W-1:0] arb_ledger_age_group;
 
   // BLOCK PATH
   logic                                               arb_blk_issue_valid;
@@ -225,6 +228,9 @@ module mrc_top
       .ledger_arb_free_valid   (ledger_arb_free_valid),
       .ledger_arb_free_tag     (ledger_arb_free_tag),
       .arb_ledger_take         (arb_ledger_take),
+      .arb_ledger_take_entry   (arb_ledger_take_entry),
+      .arb_ledger_age_valid    (arb_ledger_age_valid),
+      .arb_ledger_age_group    (arb_ledger_age_group),
       .arb_blk_issue_valid     (arb_blk_issue_valid),
       .arb_blk_issue           (arb_blk_issue),
       .blk_arb_rsp_valid       (blk_arb_rsp_valid),
@@ -282,6 +288,9 @@ module mrc_top
       .ledger_arb_free_valid    (ledger_arb_free_valid),
       .ledger_arb_free_tag      (ledger_arb_free_tag),
       .arb_ledger_take          (arb_ledger_take),
+      .arb_ledger_take_entry    (arb_ledger_take_entry),
+      .arb_ledger_age_valid     (arb_ledger_age_valid),
+      .arb_ledger_age_group     (arb_ledger_age_group),
       .arb_blk_issue_valid      (arb_blk_issue_valid),
       .arb_blk_issue            (arb_blk_issue),
       .ledger_blk_alloc_total   (ledger_blk_alloc_total),
