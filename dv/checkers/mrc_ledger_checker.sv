@@ -4,7 +4,8 @@ module mrc_ledger_checker
 #(
     parameter int unsigned NUM_PORTS = DEF_NUM_PORTS,
     parameter int unsigned NUM_STREAMS = DEF_NUM_STREAMS,
-    parameter int unsigned DEPTH = LEDGER_DEPTH
+    parameter int unsigned DEPTH = LEDGER_DEPTH,
+    parameter int unsigned LIFE_GROUPS = ENTRY_AGE_GROUPS
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,12 +16,16 @@ module mrc_ledger_checker
     input mrc_fb_t [NUM_PORTS-1:0] ec_mrc_fb,
 
     // Entry life
-    input logic       [NUM_PORTS-1:0] arb_ledger_take,
-    input logic       [NUM_PORTS-1:0] ledger_arb_free_valid,
-    input mrc_tag_t   [NUM_PORTS-1:0] ledger_arb_free_tag,
-    input logic       [NUM_PORTS-1:0] match_hit_s2,
-    input mrc_fb_t    [NUM_PORTS-1:0] match_fb_s2,
-    input logic       [NUM_PORTS-1:0] count_s2,
+    input logic       [NUM_PORTS-1:0]                  arb_ledger_take,
+    input mrc_take_t  [NUM_PORTS-1:0]                  arb_ledger_take_entry,
+    input logic       [NUM_PORTS-1:0]                  arb_ledger_age_valid,
+    input logic       [NUM_PORTS-1:0][AGE_GROUP_W-1:0] arb_ledger_age_group,
+    input logic       [NUM_PORTS-1:0]                  ledger_arb_free_valid,
+    input mrc_tag_t   [NUM_PORTS-1:0]                  ledger_arb_free_tag,
+    input logic       [NUM_PORTS-1:0]                  match_hit_s2,
+    input mrc_fb_t    [NUM_PORTS-1:0]                  match_fb_s2,
+    input logic       [NUM_PORTS-1:0]                  match_stale_s2,
+    input logic       [NUM_PORTS-1:0]                  count_s2,
     input logic                       blk_ledger_wb_valid,
     input mrc_wb_t                    blk_ledger_wb,
     input logic                       arb_blk_issue_valid,
@@ -62,34 +67,36 @@ module mrc_ledger_checker
 
   // SHADOW ENTRY STATE
   logic [NUM_PORTS-1:0][DEPTH-1:0] shadow_live_q;
-  logic [NUM_PORTS-1:0][DEPTH-1:0] shadow_filled_q;
+  logic [NUM_PORTS-1:0][DEPTH-1:0] shadow_owed_q;  // taken, writeback still to come
+  logic [NUM_PORTS-1:0][DEPTH-1:0][AGE_GROUP_W-1:0] shadow_age_q;
+  logic [NUM_PORTS-1:0][DEPTH-1:0][STREAM_W-1:0] shadow_stream_q;
+  logic [NUM_PORTS-1:0][AGE_GROUP_W-1:0] current_group_q;  // last age group begun
+  logic [NUM_PORTS-1:0][AGE_GROUP_W-1:0] dying_group;
   logic [NUM_PORTS-1:0][COUNT_W-1:0] shadow_free;
   logic [NUM_PORTS-1:0] free_tag_in_range;
-  logic [NUM_PORTS-1:0] free_tag_live;
+  logic [NUM_PORTS-1:0] free_tag_busy;
   logic [NUM_PORTS-1:0] retire_in_range;
   logic [NUM_PORTS-1:0] retire_live;
-  logic [NUM_PORTS-1:0] retire_filled;
+  logic [NUM_PORTS-1:0] retire_owed;
   logic [NUM_PORTS-1:0] wb_here;
   logic wb_in_range;
-  logic wb_live;
-  logic wb_filled;
+  logic wb_owed;
 
   assign wb_in_range = 32'(blk_ledger_wb.tag.index) < DEPTH;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
   assign unused_fields = ^{blk_ledger_wb.gen, blk_ledger_wb.frame, blk_ledger_wb.block,
-                           blk_ledger_wb.alloc, blk_ledger_wb.tag.reuse, arb_blk_issue};
+                           blk_ledger_wb.alloc, blk_ledger_wb.tag.reuse, arb_ledger_take_entry,
+                           arb_blk_issue};
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    wb_live   = 1'b0;
-    wb_filled = 1'b0;
+    wb_owed = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       wb_here[port] = blk_ledger_wb_valid && blk_ledger_wb.port == PORT_W'(port);
       if (wb_here[port] && wb_in_range) begin
-        wb_live   = shadow_live_q[port][blk_ledger_wb.tag.index];
-        wb_filled = shadow_filled_q[port][blk_ledger_wb.tag.index];
+        wb_owed = shadow_owed_q[port][blk_ledger_wb.tag.index];
       end
     end
   end
@@ -99,34 +106,54 @@ module mrc_ledger_checker
     always_comb begin
       shadow_free[port] = '0;
       for (int entry = 0; entry < DEPTH; entry++) begin
-        shadow_free[port] += COUNT_W'(!shadow_live_q[port][entry]);
+        shadow_free[port] += COUNT_W'(!shadow_live_q[port][entry] && !shadow_owed_q[port][entry]);
       end
     end
 
     assign free_tag_in_range[port] = 32'(ledger_arb_free_tag[port].index) < DEPTH;
-    assign free_tag_live[port] = free_tag_in_range[port] &&
-        shadow_live_q[port][ledger_arb_free_tag[port].index];
+    assign free_tag_busy[port] = free_tag_in_range[port] &&
+        (shadow_live_q[port][ledger_arb_free_tag[port].index] ||
+         shadow_owed_q[port][ledger_arb_free_tag[port].index]);
     assign retire_in_range[port] = 32'(match_fb_s2[port].tag.index) < DEPTH;
     assign retire_live[port] = retire_in_range[port] &&
         shadow_live_q[port][match_fb_s2[port].tag.index];
-    assign retire_filled[port] = retire_in_range[port] &&
-        shadow_filled_q[port][match_fb_s2[port].tag.index];
+    assign retire_owed[port] = retire_in_range[port] &&
+        shadow_owed_q[port][match_fb_s2[port].tag.index];
+    assign dying_group[port] = arb_ledger_age_group[port] - AGE_GROUP_W'(LIFE_GROUPS);
 
+    // Deaths come first, so that a take in the cycle of a death is kept.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         shadow_live_q[port]   <= '0;
-        shadow_filled_q[port] <= '0;
+        shadow_owed_q[port]   <= '0;
+        current_group_q[port] <= '0;
       end else begin
+        if (arb_ledger_age_valid[port]) begin
+          current_group_q[port] <= arb_ledger_age_group[port];
+          for (int entry = 0; entry < DEPTH; entry++) begin
+            if (shadow_age_q[port][entry] == dying_group[port]) begin
+              shadow_live_q[port][entry] <= 1'b0;
+            end
+          end
+        end
         if (match_hit_s2[port] && retire_in_range[port]) begin
           shadow_live_q[port][match_fb_s2[port].tag.index] <= 1'b0;
         end
         if (wb_here[port] && wb_in_range) begin
-          shadow_filled_q[port][blk_ledger_wb.tag.index] <= 1'b1;
+          shadow_owed_q[port][blk_ledger_wb.tag.index] <= 1'b0;
         end
         if (arb_ledger_take[port] && free_tag_in_range[port]) begin
-          shadow_live_q[port][ledger_arb_free_tag[port].index]   <= 1'b1;
-          shadow_filled_q[port][ledger_arb_free_tag[port].index] <= 1'b0;
+          shadow_live_q[port][ledger_arb_free_tag[port].index] <= 1'b1;
+          shadow_owed_q[port][ledger_arb_free_tag[port].index] <= 1'b1;
         end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (arb_ledger_take[port] && free_tag_in_range[port]) begin
+        shadow_age_q[port][ledger_arb_free_tag[port].index] <= arb_ledger_take_entry[port].group;
+        shadow_stream_q[port][ledger_arb_free_tag[port].index] <=
+            arb_ledger_take_entry[port].stream;
       end
     end
 
@@ -138,19 +165,21 @@ module mrc_ledger_checker
 
     a_take_free_entry :
     assert property (@(posedge clk) disable iff (!armed_q)
-        arb_ledger_take[port] |-> free_tag_in_range[port] && !free_tag_live[port])
+        arb_ledger_take[port] |-> free_tag_in_range[port] && !free_tag_busy[port])
     else
       $error(
-          "mrc_ledger_checker: port %0d took live entry %0d", port, ledger_arb_free_tag[port].index
+          "mrc_ledger_checker: port %0d took entry %0d, live or owed a writeback",
+          port,
+          ledger_arb_free_tag[port].index
       );
 
     // OFFER
     a_offer_free_entry :
     assert property (@(posedge clk) disable iff (!armed_q)
-        ledger_arb_free_valid[port] |-> free_tag_in_range[port] && !free_tag_live[port])
+        ledger_arb_free_valid[port] |-> free_tag_in_range[port] && !free_tag_busy[port])
     else
       $error(
-          "mrc_ledger_checker: port %0d offers live entry %0d",
+          "mrc_ledger_checker: port %0d offers entry %0d, live or owed a writeback",
           port,
           ledger_arb_free_tag[port].index
       );
@@ -167,10 +196,38 @@ module mrc_ledger_checker
         shadow_free[port] == '0 |-> !ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d offers an entry from a full pool", port);
 
+    // With a_offer_when_free and takes at least ISSUE_INTERVAL apart, this
+    // means no request ever waits for an entry.
+    a_pool_never_dry :
+    assert property (@(posedge clk) disable iff (!armed_q) shadow_free[port] != '0)
+    else $error("mrc_ledger_checker: port %0d has no free entry", port);
+
+    // AGE
+    logic too_old;
+
+    always_comb begin
+      too_old = 1'b0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (shadow_live_q[port][entry] &&
+            32'(AGE_GROUP_W'(current_group_q[port] - shadow_age_q[port][entry])) >= LIFE_GROUPS) begin
+          too_old = 1'b1;
+        end
+      end
+    end
+
+    a_entry_within_life :
+    assert property (@(posedge clk) disable iff (!armed_q) !too_old)
+    else
+      $error(
+          "mrc_ledger_checker: port %0d holds a live entry %0d or more age groups old",
+          port,
+          LIFE_GROUPS
+      );
+
     // RETIRE
     a_retire_live_entry :
     assert property (@(posedge clk) disable iff (!armed_q)
-        match_hit_s2[port] |-> retire_live[port] && retire_filled[port])
+        match_hit_s2[port] |-> retire_live[port] && !retire_owed[port])
     else
       $error(
           "mrc_ledger_checker: port %0d retired entry %0d that was not live and written",
@@ -181,16 +238,14 @@ module mrc_ledger_checker
   end
 
   // WRITEBACK
-  a_writeback_live_entry :
+  a_writeback_owed_entry :
   assert property (@(posedge clk) disable iff (!armed_q)
-      blk_ledger_wb_valid |-> wb_in_range && wb_live && !wb_filled)
+      blk_ledger_wb_valid |-> wb_in_range && wb_owed)
   else
     $error(
-        "mrc_ledger_checker: writeback to entry %0d of port %0d, live %0b written %0b",
+        "mrc_ledger_checker: writeback to entry %0d of port %0d, which owes none",
         blk_ledger_wb.tag.index,
-        blk_ledger_wb.port,
-        wb_live,
-        wb_filled
+        blk_ledger_wb.port
     );
 
   // The total at issue covers a writeback of the issued stream only up to the
@@ -317,7 +372,9 @@ module mrc_ledger_checker
   // the pool's: a feedback retires an entry, two cycles after acceptance,
   // when its tag names a live entry written back before the acceptance
   // cycle, with the same reuse count, and its stream, frame and block are the
-  // entry's.
+  // entry's. An entry also dies, whatever its state, in the cycle after its
+  // port accepts the first request of the age group LIFE_GROUPS after its
+  // own, which is the match stage of feedback accepted with that request.
   localparam int unsigned ENTRY_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned STREAM_INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
@@ -388,6 +445,13 @@ module mrc_ledger_checker
         reference_filled_q[port] <= '0;
         reference_reuse_q[port]  <= '0;
       end else begin
+        if (arb_ledger_age_valid[port]) begin
+          for (int entry = 0; entry < DEPTH; entry++) begin
+            if (shadow_age_q[port][entry] == dying_group[port]) begin
+              reference_live_q[port][entry] <= 1'b0;
+            end
+          end
+        end
         if (retire_expected[port]) begin
           reference_live_q[port][retire_entry[port]] <= 1'b0;
         end
@@ -448,8 +512,11 @@ module mrc_ledger_checker
   // timeout of the entry's frame remove it. The design counts writebacks and
   // feedback one cycle later, so it is compared with the total of the cycle
   // before, and the check pauses for two cycles after a timeout, whose
-  // release the design applies at once.
+  // release the design applies at once. A dead entry's allocation stays in
+  // the total until its frame times out. It is moved at the death to a sum
+  // per stream and slot, because the entry can be taken again before that.
   logic [NUM_PORTS-1:0][DEPTH-1:0] included_q;
+  logic [NUM_STREAMS-1:0][1:0][FBITS_W-1:0] dead_q;
   logic [NUM_STREAMS-1:0][FBITS_W-1:0] expected_q;
   logic [NUM_STREAMS-1:0][FBITS_W-1:0] expected_before_q;
   logic [NUM_STREAMS-1:0][1:0] timed_out_q;
@@ -476,9 +543,11 @@ module mrc_ledger_checker
     if (!rst_n) begin
       included_q <= '0;
       expected_q <= '0;
+      dead_q     <= '0;
     end else begin
       automatic logic [  NUM_PORTS-1:0][  DEPTH-1:0] included = included_q;
       automatic logic [NUM_STREAMS-1:0][FBITS_W-1:0] expected = expected_q;
+      automatic logic [NUM_STREAMS-1:0][1:0][FBITS_W-1:0] dead = dead_q;
 
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (retire_expected[port] && included[port][retire_entry[port]]) begin
@@ -502,18 +571,47 @@ module mrc_ledger_checker
 
       if (blk_ledger_wb_valid && wb_in_range && !blk_ledger_wb.kill &&
           32'(blk_ledger_wb.stream) < NUM_STREAMS) begin
-        included[blk_ledger_wb.port][ENTRY_W'(blk_ledger_wb.tag.index)] = 1'b1;
+        automatic logic [PORT_W-1:0] port = blk_ledger_wb.port;
+        automatic logic [ENTRY_W-1:0] entry = ENTRY_W'(blk_ledger_wb.tag.index);
+
         expected[STREAM_INDEX_W'(blk_ledger_wb.stream)] += FBITS_W'(blk_ledger_wb.alloc);
+        if (reference_live_q[port][entry] &&
+            !(arb_ledger_age_valid[port] && shadow_age_q[port][entry] == dying_group[port])) begin
+          included[port][entry] = 1'b1;
+        end else begin
+          dead[STREAM_INDEX_W'(blk_ledger_wb.stream)][blk_ledger_wb.frame[0]] +=
+              FBITS_W'(blk_ledger_wb.alloc);
+        end
+      end
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (arb_ledger_age_valid[port]) begin
+          for (int entry = 0; entry < DEPTH; entry++) begin
+            if (included[port][entry] && shadow_age_q[port][entry] == dying_group[port]) begin
+              automatic reference_t owner = reference_q[port][entry];
+              included[port][entry] = 1'b0;
+              dead[STREAM_INDEX_W'(owner.stream)][owner.frame[0]] += FBITS_W'(owner.alloc);
+            end
+          end
+        end
       end
 
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (timeout_rise[stream][slot]) begin
+            expected[stream] -= dead[stream][slot];
+            dead[stream][slot] = '0;
+          end
+        end
         if (stream_setup[stream]) begin
           expected[stream] = '0;
+          dead[stream] = '0;
         end
       end
 
       included_q <= included;
       expected_q <= expected;
+      dead_q     <= dead;
     end
   end
 
@@ -541,6 +639,123 @@ module mrc_ledger_checker
     end
   end
 
+  // REFERENCE STALE FLAGS
+  // Staleness as of the current cycle, kept apart from the pool's flags. An
+  // issued request is stale when its stream's generation has moved since
+  // acceptance, which it can do at most once before the issue. A flush marks
+  // every entry of its stream in its own cycle, and a gated writeback marks
+  // its entry. A feedback takes the flag of its acceptance cycle to the match.
+  logic [NUM_STREAMS-1:0] flush_now;
+  logic [NUM_STREAMS-1:0] flushed_q;  // flushed and not set up again
+  logic [NUM_STREAMS-1:0] flushed_seen_q;  // the same, once the pools show it
+  logic issue_known;
+  logic issue_stale;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_flush_now
+    assign flush_now[stream] = regs_stream_gen[stream] != gen_q[stream];
+  end
+
+  assign issue_known = 32'(arb_blk_issue.req.stream) < NUM_STREAMS;
+  assign issue_stale = !issue_known ||
+      arb_blk_issue.gen != regs_stream_gen[STREAM_INDEX_W'(arb_blk_issue.req.stream)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q      <= '0;
+      flushed_seen_q <= '0;
+    end else begin
+      flushed_q      <= (flushed_q | flush_now) & ~stream_setup;
+      flushed_seen_q <= flushed_q & ~stream_setup;
+    end
+  end
+
+  a_one_flush_per_cycle :
+  assert property (@(posedge clk) disable iff (!armed_q) $onehot0(flush_now))
+  else $error("mrc_ledger_checker: streams %b flush in one cycle", flush_now);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stale
+    logic [DEPTH-1:0] reference_stale_q;
+    logic [DEPTH-1:0] design_stale;
+    logic fb_in_range;
+    logic [ENTRY_W-1:0] fb_entry;
+    logic [STREAM_W-1:0] fb_entry_stream;
+    logic fb_stale;
+    logic fb_stale_q1;
+    logic fb_stale_q2;
+    logic flushed_fresh;
+
+    assign design_stale = mrc_ledger.g_port[port].u_pool.entry_stale_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reference_stale_q <= '0;
+      end else begin
+        for (int entry = 0; entry < DEPTH; entry++) begin
+          if (32'(shadow_stream_q[port][entry]) < NUM_STREAMS &&
+              flush_now[STREAM_INDEX_W'(shadow_stream_q[port][entry])]) begin
+            reference_stale_q[entry] <= 1'b1;
+          end
+        end
+        if (wb_here[port] && wb_in_range && blk_ledger_wb.kill) begin
+          reference_stale_q[blk_ledger_wb.tag.index] <= 1'b1;
+        end
+        if (arb_blk_issue_valid && arb_blk_issue.port == PORT_W'(port) &&
+            32'(arb_blk_issue.tag.index) < DEPTH) begin
+          reference_stale_q[arb_blk_issue.tag.index] <= issue_stale;
+        end
+      end
+    end
+
+    assign fb_in_range = 32'(ec_mrc_fb[port].tag.index) < DEPTH;
+    assign fb_entry = ENTRY_W'(ec_mrc_fb[port].tag.index);
+    assign fb_entry_stream = shadow_stream_q[port][fb_entry];
+    assign fb_stale = fb_in_range && (reference_stale_q[fb_entry] ||
+        (32'(fb_entry_stream) < NUM_STREAMS && flush_now[STREAM_INDEX_W'(fb_entry_stream)]));
+
+    always_ff @(posedge clk) begin
+      fb_stale_q1 <= fb_stale;
+      fb_stale_q2 <= fb_stale_q1;
+    end
+
+    a_stale_never_counts :
+    assert property (@(posedge clk) disable iff (!armed_q) count_s2[port] |-> !fb_stale_q2)
+    else
+      $error(
+          "mrc_ledger_checker: port %0d counted feedback of stale entry %0d",
+          port,
+          match_fb_s2[port].tag.index
+      );
+
+    a_stale_exact :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        match_hit_s2[port] |-> match_stale_s2[port] == fb_stale_q2)
+    else
+      $error(
+          "mrc_ledger_checker: port %0d entry %0d matched with stale %0b, expected %0b",
+          port,
+          match_fb_s2[port].tag.index,
+          match_stale_s2[port],
+          fb_stale_q2
+      );
+
+    // Every written entry of a flushed stream is stale from the cycle the
+    // pools take the flush until the stream is set up again.
+    always_comb begin
+      flushed_fresh = 1'b0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (shadow_live_q[port][entry] && !shadow_owed_q[port][entry] && !design_stale[entry] &&
+            32'(shadow_stream_q[port][entry]) < NUM_STREAMS &&
+            flushed_seen_q[STREAM_INDEX_W'(shadow_stream_q[port][entry])]) begin
+          flushed_fresh = 1'b1;
+        end
+      end
+    end
+
+    a_flushed_stream_stale :
+    assert property (@(posedge clk) disable iff (!armed_q) !flushed_fresh)
+    else $error("mrc_ledger_checker: port %0d holds a fresh entry of a flushed stream", port);
+  end
+
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_reference_balance
     logic [FBITS_W-1:0] design_inflight;
     logic check;
@@ -566,7 +781,8 @@ endmodule
 bind mrc_ledger mrc_ledger_checker #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_STREAMS(NUM_STREAMS),
-    .DEPTH      (LEDGER_DEPTH)
+    .DEPTH      (LEDGER_DEPTH),
+    .LIFE_GROUPS(ENTRY_AGE_GROUPS)
 ) u_mrc_ledger_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -574,10 +790,14 @@ bind mrc_ledger mrc_ledger_checker #(
     .ec_mrc_fb_valid      (ec_mrc_fb_valid),
     .ec_mrc_fb            (ec_mrc_fb),
     .arb_ledger_take      (arb_ledger_take),
+    .arb_ledger_take_entry(arb_ledger_take_entry),
+    .arb_ledger_age_valid (arb_ledger_age_valid),
+    .arb_ledger_age_group (arb_ledger_age_group),
     .ledger_arb_free_valid(ledger_arb_free_valid),
     .ledger_arb_free_tag  (ledger_arb_free_tag),
     .match_hit_s2         (match_hit_s2),
     .match_fb_s2          (match_fb_s2),
+    .match_stale_s2       (match_stale_s2),
     .count_s2             (count_s2),
     .blk_ledger_wb_valid  (blk_ledger_wb_valid),
     .blk_ledger_wb        (blk_ledger_wb),
