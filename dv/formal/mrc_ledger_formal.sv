@@ -95,6 +95,7 @@ module mrc_ledger_formal
   logic [NUM_PORTS-1:0] ledger_arb_free_valid;
   mrc_tag_t [NUM_PORTS-1:0] ledger_arb_free_tag;
   logic [NUM_PORTS-1:0] arb_ledger_take;
+  mrc_take_t [NUM_PORTS-1:0] arb_ledger_take_entry;
   logic arb_blk_issue_valid;
   mrc_issue_t arb_blk_issue;
   logic [FBITS_W-1:0] ledger_blk_alloc_total;
@@ -135,6 +136,9 @@ module mrc_ledger_formal
       .ledger_arb_free_valid   (ledger_arb_free_valid),
       .ledger_arb_free_tag     (ledger_arb_free_tag),
       .arb_ledger_take         (arb_ledger_take),
+      .arb_ledger_take_entry   (arb_ledger_take_entry),
+      .arb_ledger_age_valid    ('0),
+      .arb_ledger_age_group    ('0),
       .arb_blk_issue_valid     (arb_blk_issue_valid),
       .arb_blk_issue           (arb_blk_issue),
       .ledger_blk_alloc_total  (ledger_blk_alloc_total),
@@ -305,8 +309,11 @@ module mrc_ledger_formal
       active_q[take_index] && bound_port_q[take_index] == take_port &&
       !stream_fe[take_index]));
 
+  // No age group begins, so entries never die here. A served take comes from
+  // an active stream and so is never stale at the take.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_take
     assign arb_ledger_take[port] = take_valid && take_port == PORT_W'(port);
+    assign arb_ledger_take_entry[port] = '{stream: take_stream, group: '0, stale: 1'b0};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
