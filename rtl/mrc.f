@@ -22,11 +22,15 @@ rtl/mrc_fit_predict.sv
 rtl/mrc_fit_terms.sv
 rtl/mrc_fit_zpass.sv
 rtl/mrc_fit_sigma_pass.sv
+rtl/mrc_fit_buffer.sv
 rtl/mrc_fit_engine.sv
 rtl/mrc_fit_average.sv
 rtl/mrc_fit_queue.sv
 rtl/mrc_fit.sv
 rtl/mrc_alloc_budget.sv
+rtl/mrc_alloc_commit.sv
+rtl/mrc_alloc_initqp.sv
+rtl/mrc_alloc_split.sv
 rtl/mrc_alloc_qp.sv
 rtl/mrc_alloc.sv
 rtl/mrc_stream_ctl.sv
