@@ -104,6 +104,22 @@ has no request in ``mrc_blk``. Gated requests obey the same conditions.
 ``mrc_arb`` issues at most one request every ``ISSUE_INTERVAL`` cycles, round
 robin over issuable ports (``arb_blk_issue_valid``, ``arb_blk_issue``).
 
+Each port of ``mrc_arb`` counts the requests it accepts, gated ones included,
+in a 9-bit counter from reset. Bits 8 to 5 of a request's number are its age
+group (``AGE_GROUP_LSB``, ``AGE_GROUP_W``), which the request carries through
+its request FIFO. When the input register holds a request whose number is a
+multiple of 32, ``arb_ledger_age_valid[p]`` is high with the new group in
+``arb_ledger_age_group[p]``, one cycle after the acceptance. The group size is
+the parameter ``AGE_GROUP_LSB`` of ``mrc_arb``, so a proof can shrink it.
+
+With each take ``mrc_arb`` passes the head request's stream, its age group and
+a stale bit (``arb_ledger_take_entry[p]``, ``mrc_take_t``). The stale bit is
+set when the generation captured at acceptance differs from the one in effect
+in the take cycle, that is when the stream was flushed after the request was
+accepted. This compare cannot alias. An ungated request keeps its stream busy,
+so the stream stays FLUSHING, and cannot be flushed again, until the request
+has been issued. A gated request is made stale by its writeback anyway.
+
 ``mrc_blk`` is a fixed pipeline. In the issue cycle ``mrc_ledger`` latches the
 stream's allocation total, which it presents as ``ledger_blk_alloc_total`` in
 the next cycle. ``mrc_blk`` reads the frame parameter and frame sum words
@@ -126,16 +142,120 @@ interface exact. On ``regs_fe_valid`` it closes the current slot of every
 stream in the mask, drains the buffers and starts the slot's timeout clock
 from the frame end's cycle.
 
+Ledger entries
+~~~~~~~~~~~~~~
+
+Each port has a pool of ``LEDGER_DEPTH`` (384) entries. The payload that
+``mrc_blk`` writes back (stream, frame, block and allocation, 60 bits) is kept
+in the pool RAM. The state of every entry is kept in flops, so that a death or
+a flush acts on all entries in one cycle and no RAM is ever scanned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - written
+   * - live
+     - 1
+     - set by the take, cleared by the retire or the death
+   * - owed
+     - 1
+     - set by the take, cleared by the writeback
+   * - reuse count
+     - 3
+     - by the take, with the offered tag
+   * - age group
+     - 4
+     - by the take, from ``mrc_take_t``
+   * - stream
+     - 6
+     - by the take, from ``mrc_take_t``
+   * - stale
+     - 1
+     - by the take from ``mrc_take_t``, then set by a flush of the entry's
+       stream or by a gated writeback
+
+An entry is free when it is neither live nor owed. The free pick takes the
+lowest free entry of each 32, registered, then the lowest non-empty 32,
+registered into the offer. A feedback matches an entry that is live and not
+owed, with the tag's reuse count and the feedback's stream, frame and block,
+and its bits count only if the entry is not stale.
+
+When ``arb_ledger_age_valid[p]`` is high, every entry of that port whose age
+group equals the new group minus ``ENTRY_AGE_GROUPS`` (10) modulo 16 loses its
+live bit in that cycle, whatever its state. That is a 4-bit compare per
+entry. A death changes no counter of the stream, so the block stays
+outstanding until its frame times out. The life is the parameter
+``ENTRY_AGE_GROUPS`` of ``mrc_ledger``, so a proof can shorten it together
+with the group size.
+
+An entry that dies before its writeback would otherwise be free while the
+writeback is still in ``mrc_blk``, and the late write would overwrite the
+entry's next owner. The owed bit keeps such an entry out of the free set until
+its writeback has landed. With the shipped sizes this cannot happen, because a
+port accepts at most 14 requests between a take and its writeback, far fewer
+than an entry's life of 289, but it can at the reduced sizes of a proof.
+
+The ledger sees a flush as a change of ``regs_stream_gen`` in the cycle the
+flush takes effect. One APB write flushes one stream, so the flush is encoded
+as a valid bit and a stream index and sent to every pool one cycle later, where
+a 6-bit compare per entry sets the stale flag. An entry taken in the flush
+cycle or later gets its stale bit from ``mrc_take_t`` instead.
+
+Feedback accepted in cycle a reads the entry flags in its match stage, cycle
+a + 2, so each event is applied where the same-cycle rules of the interface
+put it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event in cycle t
+     - applied
+     - effect
+   * - request that begins an age group accepted
+     - end of t + 1
+     - feedback accepted in t finds its entry dead, feedback of t - 1 matches
+   * - flush takes effect
+     - end of t + 1 (pools), t + 3 (frame timers)
+     - feedback accepted in t finds its entry stale. A timeout of cycle t,
+       which fires in t + 3, is cancelled, and one of t - 1 is not
+   * - gated writeback
+     - end of t
+     - the entry is matchable only by feedback accepted after t
+
+A frame's timeout is not kept in the entries. It sets the slot's expired bit,
+and feedback counts only while its frame is in a slot that has not expired,
+which has the effect of a stale flag on every entry of the frame. Up to 64
+streams can time out in one cycle, and a flag per entry would need a select
+over every stream's slots at each entry.
+
+The age group, stream and stale flag take 11 flops per entry, 16,896 for the
+four pools. The pool RAM holds no generation or gate bit, so it is 60 bits
+wide. In ``mrc_arb`` the request numbers and the input register's group take
+56 flops, and every request FIFO entry 4 bits more. ``make synth
+UNIT=mrc_ledger`` gives 349,003 cells and 57,333.0 um2 for the ledger with
+aging, against 280,721 cells and 47,344.2 um2 for the ledger without aging. In
+both, the worst setup path is the allocation total from the issue input
+(+45.9 ps and +98.4 ps), and no path through the entry flags or the free
+pick is among the five worst.
+
 ``mrc_fit`` queues one job per stream in ``regs_fe_mask``, in ascending stream
 order, behind earlier masks, and one start job per ``regs_fit_start_valid``.
 For a frame job it polls ``mrc_ledger`` (``fit_ledger_query_*``,
 ``ledger_fit_slot``) until the frame is closed, then reads the frame's sums,
 writes the history entry and level state of the frame's level and passes the
 job to ``mrc_alloc`` (``fit_alloc_job_valid``, ``fit_alloc_job``,
-``alloc_fit_job_ready``). A job whose generation is no longer the stream's is
-dropped. ``fit_regs_job_busy[s]`` is high from the job's queueing until
-``mrc_alloc`` finishes it (``alloc_fit_job_done_valid``,
-``alloc_fit_job_done_stream``).
+``alloc_fit_job_ready``). ``fit_regs_job_busy[s]`` is high from the job's
+queueing until ``mrc_alloc`` finishes it (``alloc_fit_job_done_valid``,
+``alloc_fit_job_done_stream``) or the job is dropped.
+
+A job whose generation is no longer the stream's is dropped when it reaches
+the head of the queue, or at once if it is already polling for its frame, so a
+flushed stream's job never waits for its frame. A dropped job behind the head
+still holds ``fit_regs_job_busy[s]``, and with it the stream's FLUSHING state,
+until it reaches the head. When ``FB_TIMEOUT`` plus 64 job times is at most
+``GUARD_CYCLES``, as the interface asks, that happens before the guard ends.
 
 ``mrc_alloc`` prepares records. A start job reads the stream's shadow word
 from ``mrc_regs`` (``alloc_regs_shadow_*``), writes the stream word, records 0
@@ -233,7 +353,7 @@ clients ever share a bank in one cycle.
 The budget words of a stream are the period and level counts (word 0), the
 level budgets (word 1) and a carried commit (word 2). Word 3 is unused.
 
-The ledger pools are ``mrc_ram_1r1w`` instances of 384 x 64, three
+The ledger pools are ``mrc_ram_1r1w`` instances of 384 x 60, three
 fakeregfile_128x64 each, and the shadow configuration is one
 fakeram7_64x256 in ``mrc_regs``.
 
