@@ -170,7 +170,7 @@ module mrc_ledger_pool
 
   end
 
-  // LOWEST FREE ENTRY PER GROUP
+  // LOWEST FREE ENTRY OF EACH 32
   always_comb begin
     group_free = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
@@ -208,7 +208,7 @@ module mrc_ledger_pool
     group_offset_q <= group_offset;
   end
 
-  // LOWEST NON-EMPTY GROUP
+  // LOWEST NON-EMPTY 32
   assign group_first = group_any_q & (~group_any_q + GROUPS'(1));
   assign pick_valid  = |group_any_q;
 
