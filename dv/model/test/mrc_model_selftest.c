@@ -122,7 +122,7 @@ static void test_register_map(void) {
   expect_read(2, 0x0000, 0x4D524301u, 0xFFFFFFFFu);
   expect_read(4, 0x0008, 0, 0);
   expect_read(6, 0x0018, 30000, 0xFFFFFFFFu);
-  expect_read(8, 0x001C, 16000, 0xFFFFFFFFu);
+  expect_read(8, 0x001C, 13000, 0xFFFFFFFFu);
   expect_read(10, 0x0024, 0xFFFFFF, 0xFFFFFFFFu);
   expect_read(12, 0x002C, 4, 0xFFFFFFFFu);
   expect_read(14, 0x0030, 32, 0xFFFFFFFFu);
@@ -389,6 +389,203 @@ static void test_ledger_invariant(void) {
     }
   }
   expect("protocol faults", mrcm_protocol_faults(), 0);
+  end_case();
+}
+
+// LEDGER ENTRY AGE
+static int status_of(long long cycle, int port, int stream, int frame, int block,
+                     int want_status) {
+  int qp, status;
+  char what[64];
+  int id = mrcm_request(cycle, port, stream, frame, block, 400, 1600, 128, &qp, &status);
+  snprintf(what, sizeof(what), "status of request at %lld", cycle);
+  expect(what, status, want_status);
+  return id;
+}
+
+// Gated requests of the DISABLED stream 20, one a cycle from the given cycle,
+// until the port has accepted the given number of requests. Returns the cycle
+// after the last one.
+static long long fill_port(long long cycle, int port, long long accepted) {
+  while (model.port_requests[port] < accepted) status_of(cycle++, port, 20, 0, 0, STATUS_INACTIVE);
+  return cycle;
+}
+
+static void test_entry_age(void) {
+  int id[8];
+  long long c;
+  const stream_state* s = &model.streams[2];
+  begin_case("entry age");
+  mrcm_init(4, 64);
+  write_ok(1, 0x0018, 100);
+  write_ok(3, 0x001C, 50);
+  configure(2, 5, 2, 80000);
+  write_ok(30, stream_addr(2, 0x40), 1);
+
+  // port numbers 31 (last of group 0), 32 and 40 (group 1), gated 64 (group
+  // 2), gated 96 and 97 (group 3)
+  c = fill_port(200, 2, 31);
+  id[0] = status_of(c++, 2, 2, 0, 0, STATUS_OK);
+  id[1] = status_of(c++, 2, 2, 0, 1, STATUS_OK);
+  c = fill_port(c, 2, 40);
+  id[2] = status_of(c++, 2, 2, 0, 2, STATUS_OK);
+  c = fill_port(c, 2, 64);
+  id[3] = status_of(c++, 2, 2, 1, 3, STATUS_FRAME);
+  c = fill_port(c, 2, 96);
+  id[4] = status_of(c++, 2, 2, 1, 4, STATUS_FRAME);
+  id[5] = status_of(c++, 2, 2, 0, 5, STATUS_OK);
+  for (int i = 0; i < 6; i++) mrcm_response(2, id[i], 1 + i);
+  expect("port number of the first entry", model.requests[id[0]].port_number, 31);
+  expect("death of the last request of a group", model.requests[id[0]].death_number, 320);
+  expect("death of the first request of a group", model.requests[id[1]].death_number, 352);
+  expect("death of a gated request", model.requests[id[3]].death_number, 384);
+  write_ok(c + 10, stream_addr(2, 0x54), 0x3FF);
+  expect_read(c + 30, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+
+  // a long idle port ages nothing, and the feedback in the cycle before the
+  // death counts
+  c = fill_port(c + 100000, 2, 320);
+  mrcm_feedback(c, 2, 0x001, 2, 0, 0, 100);
+  c = fill_port(c + 1, 2, 321);
+  expect("committed bits after the feedback before the death",
+         find_frame(&model.streams[2], 0)->committed, 100);
+  expect_read(c + 10, stream_addr(2, 0x50), 30100, 0xFFFFFFFFu);
+  expect_read(c + 12, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+
+  // feedback in the cycle of the death, after the request that ends the life,
+  // and one cycle later, is unknown and changes no counter
+  c = fill_port(c + 20, 2, 352);
+  {
+    int64_t inflight = s->inflight, fullness = s->fullness;
+    uint32_t outstanding = find_frame(&model.streams[2], 0)->outstanding;
+    status_of(c, 2, 20, 0, 0, STATUS_INACTIVE);
+    mrcm_feedback(c, 2, 0x002, 2, 0, 1, 100);
+    mrcm_feedback(c + 1, 2, 0x003, 2, 0, 2, 100);
+    expect("in-flight total after feedback at the death", s->inflight, inflight);
+    expect("fullness after feedback at the death", s->fullness, fullness);
+    expect("outstanding blocks after feedback at the death",
+           find_frame(&model.streams[2], 0)->outstanding, outstanding);
+    expect("committed bits after feedback at the death",
+           find_frame(&model.streams[2], 0)->committed, 100);
+  }
+  expect_read(c + 12, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 20, stream_addr(2, 0x54), 0x3FF);
+
+  // a gated entry dies as a served one does
+  c = fill_port(c + 40, 2, 384);
+  status_of(c, 2, 20, 0, 0, STATUS_INACTIVE);
+  mrcm_feedback(c, 2, 0x004, 2, 1, 3, 100);
+  expect_read(c + 12, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 20, stream_addr(2, 0x54), 0x3FF);
+
+  // a gated entry retires one cycle before its death without an error, and
+  // the served entry of the same group is unknown in the cycle of the death
+  c = fill_port(c + 40, 2, 416);
+  mrcm_feedback(c, 2, 0x005, 2, 1, 4, 100);
+  expect("gated entry retired", model.requests[id[4]].retired, 1);
+  expect("error bits after the gated entry's feedback", s->errors, 0);
+  status_of(c + 1, 2, 20, 0, 0, STATUS_INACTIVE);
+  mrcm_feedback(c + 1, 2, 0x006, 2, 0, 5, 100);
+  expect_read(c + 12, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 20, stream_addr(2, 0x54), 0x3FF);
+
+  // the index of a dead entry is taken again, and only the new owner's
+  // feedback matches
+  c += 40;
+  id[6] = status_of(c, 2, 2, 0, 7, STATUS_OK);
+  mrcm_response(2, id[6], 0x203);
+  mrcm_feedback(c + 10, 2, 0x003, 2, 0, 2, 100);
+  expect_read(c + 30, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 40, stream_addr(2, 0x54), 0x3FF);
+  mrcm_feedback(c + 50, 2, 0x203, 2, 0, 7, 100);
+  expect("committed bits after the new owner's feedback",
+         find_frame(&model.streams[2], 0)->committed, 200);
+  expect_read(c + 60, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+
+  // the three dead blocks leave the frame through its timeout
+  expect("outstanding blocks before the frame end", find_frame(&model.streams[2], 0)->outstanding,
+         3);
+  frame_end(c + 100, 1ull << 2);
+  expect_read(c + 140, stream_addr(2, 0x54), 0x000, 0xFFFFFFFFu);
+  expect_read(c + 160, stream_addr(2, 0x54), 0x100, 0xFFFFFFFFu);
+  expect_read(c + 162, stream_addr(2, 0x6C), 0, 0xFFFFFFFFu);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  if (case_failures) mrcm_dump_stream(2);
+  end_case();
+}
+
+// FLUSH
+// A flush makes every entry of the stream stale from the cycle it takes
+// effect, and ends the timers of its frames.
+static void test_flush_rules(void) {
+  int id[4];
+  long long c;
+  const stream_state* s = &model.streams[1];
+  begin_case("flush rules");
+  mrcm_init(4, 64);
+  write_ok(1, 0x0018, 100);
+  write_ok(3, 0x001C, 50);
+  configure(1, 5, 1, 80000);
+  write_ok(30, stream_addr(1, 0x40), 1);
+
+  // a request in the cycle of the flush write sees ACTIVE, feedback in the
+  // cycle the flush takes effect counts nothing
+  id[0] = status_of(200, 1, 1, 0, 0, STATUS_OK);
+  mrcm_response(1, id[0], 0x001);
+  id[1] = status_of(299, 1, 1, 0, 1, STATUS_OK);
+  write_ok(299, stream_addr(1, 0x40), 3);
+  mrcm_response(1, id[1], 0x002);
+  mrcm_feedback(300, 1, 0x001, 1, 0, 0, 100);
+  expect("request 0 retired", model.requests[id[0]].retired, 1);
+  expect("fullness after feedback as the flush takes effect", s->fullness, 30000);
+  status_of(499, 1, 1, 0, 2, STATUS_INACTIVE);
+  id[2] = status_of(500, 1, 1, 0, 2, STATUS_OK);
+  mrcm_response(1, id[2], 0x003);
+  expect_read(520, stream_addr(1, 0x50), 30000, 0xFFFFFFFFu);
+  expect_read(522, stream_addr(1, 0x6C), (uint32_t)model.requests[id[2]].alloc, 0xFFFFFFFFu);
+  write_ok(524, stream_addr(1, 0x54), 0x3FF);
+
+  // the request accepted in the write cycle is stale, then retired
+  mrcm_feedback(530, 1, 0x002, 1, 0, 1, 100);
+  expect_read(540, stream_addr(1, 0x54), 0, 0xFFFFFFFFu);
+  expect_read(542, stream_addr(1, 0x50), 30000, 0xFFFFFFFFu);
+  mrcm_feedback(550, 1, 0x002, 1, 0, 1, 100);
+  expect_read(560, stream_addr(1, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(562, stream_addr(1, 0x54), 0x3FF);
+
+  // a flush taking effect in the cycle of a timeout wins
+  frame_end(600, 1ull << 1);
+  write_ok(649, stream_addr(1, 0x40), 3);
+  expect_read(680, stream_addr(1, 0x54), 0, 0xFFFFFFFFu);
+  expect_read(690, stream_addr(1, 0x44), 0x23, 0x0000FFFFu);
+
+  // a timeout one cycle before the flush takes effect sets its error
+  id[3] = status_of(850, 1, 1, 0, 3, STATUS_OK);
+  mrcm_response(1, id[3], 0x004);
+  frame_end(950, 1ull << 1);
+  write_ok(1000, stream_addr(1, 0x40), 3);
+  expect_read(1020, stream_addr(1, 0x54), 0x100, 0xFFFFFFFFu);
+  write_ok(1030, stream_addr(1, 0x54), 0x3FF);
+
+  // an entry of generation 3 is still stale in generation 11
+  id[0] = status_of(1201, 1, 1, 0, 9, STATUS_OK);
+  mrcm_response(1, id[0], 0x005);
+  c = 1300;
+  for (int i = 0; i < 8; i++) {
+    write_ok(c, stream_addr(1, 0x40), 3);
+    c += 201;
+    status_of(c - 1, 1, 1, 0, 10 + i, STATUS_INACTIVE);
+    status_of(c, 1, 1, 0, 10 + i, STATUS_OK);
+    c += 100;
+  }
+  expect_read(c, stream_addr(1, 0x44), 0x32, 0xFFFFFFFFu);
+  write_ok(c + 2, stream_addr(1, 0x54), 0x3FF);
+  mrcm_feedback(c + 20, 1, 0x005, 1, 0, 9, 100);
+  expect("generation 3 entry retired", model.requests[id[0]].retired, 1);
+  expect_read(c + 40, stream_addr(1, 0x54), 0, 0xFFFFFFFFu);
+  expect_read(c + 42, stream_addr(1, 0x50), 30000, 0xFFFFFFFFu);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  if (case_failures) mrcm_dump_stream(1);
   end_case();
 }
 
@@ -713,6 +910,8 @@ int main(void) {
   test_stream_flow();
   test_same_cycle();
   test_ledger_invariant();
+  test_entry_age();
+  test_flush_rules();
   test_twin();
   test_fit();
   test_allocation();
