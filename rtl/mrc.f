@@ -9,7 +9,12 @@ rtl/mrc_div.sv
 rtl/mrc_log2_rom.sv
 rtl/mrc_exp2_rom.sv
 rtl/mrc_inv1p0_rom.sv
+rtl/mrc_blk_pkg.sv
 rtl/mrc_blk_scale.sv
+rtl/mrc_blk_stats.sv
+rtl/mrc_blk_ratio.sv
+rtl/mrc_blk_target.sv
+rtl/mrc_blk_writeback.sv
 rtl/mrc_blk.sv
 rtl/mrc_arb.sv
 rtl/mrc_ctx.sv
@@ -34,5 +39,9 @@ rtl/mrc_alloc_split.sv
 rtl/mrc_alloc_qp.sv
 rtl/mrc_alloc.sv
 rtl/mrc_stream_ctl.sv
+rtl/mrc_regs_pkg.sv
+rtl/mrc_regs_global.sv
+rtl/mrc_regs_ctx_dbg.sv
+rtl/mrc_regs_status.sv
 rtl/mrc_regs.sv
 rtl/mrc_top.sv
