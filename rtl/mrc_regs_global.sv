@@ -24,7 +24,7 @@ module mrc_regs_global
 
   // RESET VALUES
   localparam logic [GUARD_W-1:0] GUARD_RESET = GUARD_W'(30000);
-  localparam logic [GUARD_W-1:0] FB_TIMEOUT_RESET = GUARD_W'(16000);
+  localparam logic [GUARD_W-1:0] FB_TIMEOUT_RESET = GUARD_W'(13000);
   localparam logic [CAP_W-1:0] BLOCK_CAP_RESET = CAP_W'(4);
   localparam logic [QP_W-1:0] FALLBACK_QP_RESET = QP_W'(32);
   localparam logic [2:0][4:0][THRESH_W-1:0] THRESH_RESET = {
