@@ -274,6 +274,10 @@ module mrc_ledger_formal
   a_env_setup_port :
   assume property (@(posedge clk) !setup_valid || 32'(setup_port) < NUM_PORTS);
 
+  // One APB write flushes one stream, and the pools take one flush a cycle.
+  a_env_one_flush :
+  assume property (@(posedge clk) ((flush & active_q) & ((flush & active_q) - 1'b1)) == '0);
+
   // TAKES AND WRITEBACKS
   // The arbiter takes the offered entry of one port at a time, at most once
   // every ISSUE_INTERVAL cycles, and the block pipeline writes the entry back
