@@ -301,6 +301,7 @@ module mrc_alloc
 
   mrc_alloc_commit u_commit (
       .clk          (clk),
+      .rst_n        (rst_n),
       .job_valid    (state_q == ALLOC_IDLE && fit_alloc_job_valid),
       .job_start    (fit_alloc_job.kind == JOB_START),
       .is_start     (is_start),

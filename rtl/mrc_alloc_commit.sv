@@ -4,6 +4,7 @@ module mrc_alloc_commit
   import mrc_alloc_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
     // Job hand-off
     input logic job_valid,
@@ -125,8 +126,13 @@ module mrc_alloc_commit
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (job_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_write_q  <= 1'b0;
+      commit_report_q <= 1'b0;
+      rate_applied_q  <= 1'b0;
+      commit_q        <= '0;
+    end else if (job_valid) begin
       commit_write_q  <= job_start;
       commit_report_q <= 1'b0;
       rate_applied_q  <= 1'b0;

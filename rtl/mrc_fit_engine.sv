@@ -36,7 +36,7 @@ module mrc_fit_engine
 );
 
   // REGRESSOR WIDTHS
-  localparam int unsigned Z_W = 20;
+  localparam int unsigned Z_W = FIT_Z_W;
   localparam int unsigned SZ_W = Z_W + 4;
   localparam int unsigned SS_W = FIT_S_W + 4;
   localparam int unsigned SZZ_W = 2 * Z_W + 4;

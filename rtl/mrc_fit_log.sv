@@ -3,7 +3,7 @@ module mrc_fit_log
   import mrc_pkg::*;
 #(
     parameter int unsigned FIT_S_W = 24,
-    localparam int unsigned Z_W = 20
+    localparam int unsigned Z_W = FIT_Z_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -167,8 +167,6 @@ module mrc_fit_log
       z_q      <= offset_fitted ? z_fitted_q : z_kept_q;
     end
     if (stage_q[0]) begin
-      excess_positive_q <= (excess_q > 0);
-      z_positive_q      <= (z_q != '0);
       excess_msb_q      <= leading_one(SCAN_W'(excess_q));
       z_msb_q           <= leading_one(SCAN_W'(z_q));
     end
@@ -187,10 +185,28 @@ module mrc_fit_log
       difference_q <= sum_q - $signed(SUM_W'(z_log_q));
     end
     if (stage_q[5]) begin
-      offset_valid_q <= excess_positive_q && z_positive_q;
       offset_q       <= (difference_q < OFFSET_LOW) ? XOFF_W'(OFFSET_LOW) :
                         (difference_q > OFFSET_HIGH) ? XOFF_W'(OFFSET_HIGH) :
                                                        XOFF_W'(difference_q);
+    end
+  end
+
+  // OFFSET FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excess_positive_q <= 1'b0;
+      z_positive_q      <= 1'b0;
+    end else if (stage_q[0]) begin
+      excess_positive_q <= (excess_q > 0);
+      z_positive_q      <= (z_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_valid_q <= 1'b0;
+    end else if (stage_q[5]) begin
+      offset_valid_q <= excess_positive_q && z_positive_q;
     end
   end
 

@@ -5,7 +5,7 @@ module mrc_fit_zpass
     parameter int unsigned FIT_S_W = 24,
     parameter int unsigned FIT_A_W = 27,
     parameter int unsigned FIT_B_W = 23,
-    localparam int unsigned Z_W = 20,
+    localparam int unsigned Z_W = FIT_Z_W,
     localparam int unsigned SZ_W = Z_W + 4,
     localparam int unsigned SS_W = FIT_S_W + 4,
     localparam int unsigned SZZ_W = 2 * Z_W + 4,

@@ -50,6 +50,7 @@ package mrc_pkg;
   localparam int unsigned LOG2_W = 20;  // s7.12 base-2 logarithm
   localparam int unsigned LOG2_FRAC = 12;
   localparam int unsigned XOFF_W = 16;  // s3.12 offset of log2 xi1, -4 to 4
+  localparam int unsigned FIT_Z_W = 20;  // regressor Z of a history entry, u8.12
   localparam int unsigned INV1P0_W = 16;  // u1.15
   localparam int unsigned RATIO_W = 13;  // divider quotient mantissa, u1.12
   localparam int unsigned RATIO_FRAC = 12;

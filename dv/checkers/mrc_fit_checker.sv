@@ -41,7 +41,9 @@ module mrc_fit_checker
     input mrc_fparam_t                                 record_word,
     input logic         [    FRAME_W-1:0]              job_frame,
     input logic                                        back_level_write,
-    input logic                                        start_level_write
+    input logic                                        start_level_write,
+    input logic                                        log_xi1_lookup,
+    input logic                                        log_offset_lookup
 );
 
   logic armed_q;
@@ -218,6 +220,11 @@ module mrc_fit_checker
   assert property (@(posedge clk) disable iff (!armed_q) 32'(queue_fill) <= NUM_STREAMS)
   else $error("mrc_fit_checker: %0d masks queued", queue_fill);
 
+  // SHARED LOG2 TABLE
+  a_log_table_shared :
+  assert property (@(posedge clk) disable iff (!armed_q) !(log_xi1_lookup && log_offset_lookup))
+  else $error("mrc_fit_checker: xi1 and offset lookups of the LOG2 table in one cycle");
+
   // HAND-OFF HANDSHAKE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,5 +342,7 @@ bind mrc_fit mrc_fit_checker #(
     .record_word              (record_word),
     .job_frame                (job_q.frame),
     .back_level_write         (back_state_q == BACK_HANDOFF),
-    .start_level_write        (state_q == FIT_INIT_LEVELS || state_q == FIT_QUEUE)
+    .start_level_write        (state_q == FIT_INIT_LEVELS || state_q == FIT_QUEUE),
+    .log_xi1_lookup           (u_engine.u_log.xi1_valid),
+    .log_offset_lookup        (u_engine.u_log.stage_q[2] || u_engine.u_log.stage_q[3])
 );
