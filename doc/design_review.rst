@@ -188,21 +188,23 @@ version, and the specification now carries the fixes.
      - the specification bounds the coder's lag at 12,288 cycles as well as
        256 blocks, since a coder works at its pipeline's rate; this is a
        reading of the requirements' 256 blocks, stated in Load and latency
-     - ``timeout``, ``timeout_edges``
+     - none, a reading of the requirements
    * - first version: a flushed stream with a lost feedback, the flush ends
        the frame's timer, the frame never closes, and its job holds up the
        queue
      - high
      - a flush drops the stream's queued jobs without waiting for their
        frames
-     - ``flush_generations``
+     - ``flush_generations`` (the flushed stream's own jobs; the jobs of
+       other streams queued behind them are not checked)
    * - second version: one stream's lost feedback delays the jobs of all 64
        streams ending a frame together by ``FB_TIMEOUT``, past another
        stream's next frame end
      - high
      - ``FB_TIMEOUT`` plus 64 job times must be at most ``GUARD_CYCLES``,
        and the reset value of ``FB_TIMEOUT`` is lowered to 13,000 to meet it
-     - ``lost_feedback``
+     - ``reset_registers`` and ``regs_header`` (the reset value); no test
+       ends 64 frames together with a lost feedback
    * - first version: streams losing every feedback above the specified load
        fill the pool, and a healthy request waits past its own death
      - medium
@@ -216,7 +218,8 @@ version, and the specification now carries the fixes.
        generation; feedback later than the entry's life is outside the
        protocol, and the remaining alias every eight takes of an index is
        stated in the specification
-     - ``flush_generations``
+     - ``flush_generations`` (stale entries of nine generations); the alias
+       of feedback later than its entry's life is not tested
    * - second version: the match rules still compared generations, so a
        stale entry of generation 0 matched again in generation 8
      - medium
@@ -245,7 +248,8 @@ version, and the specification now carries the fixes.
      - low
      - the flush wins, and the stream's context and job registers are not
        specified from the flush to its restart
-     - ``timeout_edges``
+     - ``flush_generations`` (a timeout one cycle before the flush), the
+       model self-test (both in one cycle)
    * - wording in both versions: the age given as a range and as constants,
        an unreachable "dies before its response" case
      - low

@@ -430,7 +430,8 @@ cycles each, 16,768 in all) is at most ``GUARD_CYCLES``. The reset values,
 13,000 and 30,000, meet it, and 13,000 lies above the specified feedback lag
 of 12,288 cycles. A setting that breaks the rule can let one stream's lost
 feedback delay another stream's job past its next frame end, which is then
-ignored.
+ignored, and can hold a flushed stream in FLUSHING past
+s + ``GUARD_CYCLES`` until its dropped jobs reach the head of the queue.
 
 Buffer
 ~~~~~~
