@@ -35,6 +35,7 @@ module mrc_alloc_checker
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
   logic armed_q;
+  logic armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -43,6 +44,11 @@ module mrc_alloc_checker
       armed_q <= 1'b1;
     end
   end
+
+  // rst_n also holds the assertions off. Under a two-state random start the
+  // reset can start low and never fall, and armed_q then keeps its random
+  // start value up to the first clock edge.
+  assign armed = armed_q && rst_n;
 
   // JOB TRACKING
   logic handoff;
@@ -100,14 +106,14 @@ module mrc_alloc_checker
   end
 
   // HAND-OFF AND COMPLETION
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       handoff |-> !busy_q || alloc_fit_job_done_valid)
   else $error("mrc_alloc_checker: job taken while another is in work");
 
-  assert property (@(posedge clk) disable iff (!armed_q) alloc_fit_job_done_valid |-> busy_q)
+  assert property (@(posedge clk) disable iff (!armed) alloc_fit_job_done_valid |-> busy_q)
   else $error("mrc_alloc_checker: job done without a job in work");
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_fit_job_done_valid |-> alloc_fit_job_done_stream == job_q.stream)
   else
     $error(
@@ -116,7 +122,7 @@ module mrc_alloc_checker
         job_q.stream
     );
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       busy_q && job_q.kind == JOB_FRAME |-> cycles_q <= JOB_CYCLES_MAX)
   else
     $error(
@@ -127,14 +133,14 @@ module mrc_alloc_checker
     );
 
   // CONTEXT ACCESS
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_ctx_req_valid |-> ctx_phase == PHASE_ALLOC)
   else $error("mrc_alloc_checker: context request outside the alloc phase");
 
-  assert property (@(posedge clk) disable iff (!armed_q) alloc_ctx_req_valid |-> busy_q)
+  assert property (@(posedge clk) disable iff (!armed) alloc_ctx_req_valid |-> busy_q)
   else $error("mrc_alloc_checker: context request without a job");
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_ctx_req_valid && alloc_ctx_req.write && alloc_ctx_req.bank == BANK_FPARAM &&
       job_q.kind == JOB_FRAME
       |-> alloc_ctx_req.addr == CTX_ADDR_W'({job_q.stream, job_q.frame[0]}) &&
@@ -146,19 +152,19 @@ module mrc_alloc_checker
         job_q.frame
     );
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_ctx_req_valid && alloc_ctx_req.bank == BANK_BUDGET
       |-> alloc_ctx_req.addr[CTX_ADDR_W-1:2] == (CTX_ADDR_W - 2)'(job_q.stream) &&
           alloc_ctx_req.addr[1:0] <= WORD_COMMIT)
   else $error("mrc_alloc_checker: budget access to a stream without a job");
 
   // COMMIT
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_regs_shadow_valid |-> busy_q && (job_q.kind == JOB_START || job_q.commit))
   else $error("mrc_alloc_checker: shadow read by a job that neither starts nor commits");
 
   // A job that carries a commit comes after the one that retired the last.
-  assert property (@(posedge clk) disable iff (!armed_q) busy_q && job_q.commit |-> !commit_report)
+  assert property (@(posedge clk) disable iff (!armed) busy_q && job_q.commit |-> !commit_report)
   else
     $error(
         "mrc_alloc_checker: job of stream %0d frame %0d carries a commit while one is retiring",
@@ -166,38 +172,38 @@ module mrc_alloc_checker
         job_q.frame
     );
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       busy_q && job_q.kind == JOB_FRAME && job_q.commit && alloc_fit_job_done_valid |-> commit_held)
   else $error("mrc_alloc_checker: commit job of stream %0d stored no commit", job_q.stream);
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_ledger_update_valid |-> busy_q && job_q.kind == JOB_FRAME && !alloc_fit_job_done_valid)
   else $error("mrc_alloc_checker: ledger update outside a frame job");
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_regs_commit_done_valid
       |-> alloc_regs_job_done_valid && alloc_regs_commit_done_stream == alloc_regs_job_done_stream)
   else $error("mrc_alloc_checker: commit done without the job done of its stream");
 
   // BUDGET STATE
   // Level indices select among five entries, so 5 to 7 must never occur.
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       budget_done_valid |-> 32'(record_level) < NUM_LEVELS)
   else $error("mrc_alloc_checker: record level %0d out of range", record_level);
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       adjust_valid |-> 32'(adjust_level) < NUM_LEVELS)
   else $error("mrc_alloc_checker: level budget %0d out of range", adjust_level);
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       share_write |-> 32'(share_level) < NUM_LEVELS)
   else $error("mrc_alloc_checker: HGOP split level %0d out of range", share_level);
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       share_write && adjust_valid |-> share_level != adjust_level)
   else $error("mrc_alloc_checker: HGOP split and spend write level %0d at once", share_level);
 
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       budget_done_valid |-> budget_done_lo.left[0] <= LEFT_W'(1) &&
                             budget_done_lo.left[1] <= LEFT_W'(1) &&
                             budget_done_lo.left[2] <= LEFT_W'(2) &&

@@ -47,6 +47,7 @@ module mrc_arb_checker
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
   logic armed_q;
+  logic armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,6 +56,11 @@ module mrc_arb_checker
       armed_q <= 1'b1;
     end
   end
+
+  // rst_n also holds the assertions off. Under a two-state random start the
+  // reset can start low and never fall, and armed_q then keeps its random
+  // start value up to the first clock edge.
+  assign armed = armed_q && rst_n;
 
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned RING_DEPTH = 32;
@@ -187,12 +193,12 @@ module mrc_arb_checker
 
     // ANSWERED ONCE, IN ORDER
     a_answer_has_request :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         rsp_fire[port] |-> accepted_q[port] != answered_q[port])
     else $error("mrc_arb_checker: port %0d answered with no request outstanding", port);
 
     a_answer_in_order :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         rsp_fire[port] |-> rsp_echo[port] == ring_head[port])
     else
       $error(
@@ -204,17 +210,17 @@ module mrc_arb_checker
       );
 
     a_answer_tag :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         rsp_fire[port] |-> mrc_pipe_rsp[port].tag == tag_ring_q[port][answered_q[port][RING_W-1:0]])
     else $error("mrc_arb_checker: port %0d answered with another request's tag", port);
 
     a_take_has_request :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_take[port] |-> waiting[port] != '0)
     else $error("mrc_arb_checker: port %0d took an entry with no request waiting", port);
 
     a_outstanding_bound :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         accepted_q[port] - answered_q[port] <= OUTSTANDING_MAX)
     else $error("mrc_arb_checker: port %0d holds too many requests", port);
 
@@ -223,7 +229,7 @@ module mrc_arb_checker
     // every other port, and a response handed over by mrc_blk leaves within
     // RSP_FIFO_DEPTH cycles while ready is held high.
     a_issue_wait :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         (issuable[port] && !arb_ledger_take[port]) [* ISSUE_WAIT_MAX]
         |=> !issuable[port] || arb_ledger_take[port])
     else
@@ -234,16 +240,16 @@ module mrc_arb_checker
       );
 
     a_pending_shown :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         pending[port] != '0 |-> mrc_pipe_rsp_valid[port])
     else $error("mrc_arb_checker: port %0d holds a response without showing it", port);
 
     a_pending_bound :
-    assert property (@(posedge clk) disable iff (!armed_q) pending[port] <= RSP_FIFO_DEPTH)
+    assert property (@(posedge clk) disable iff (!armed) pending[port] <= RSP_FIFO_DEPTH)
     else $error("mrc_arb_checker: port %0d holds more responses than credits", port);
 
     a_response_leaves :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         pending[port] != '0 && ready_run_q[port] + 1'b1 >= oldest_age[port]
         |-> oldest_age[port] <= RSP_FIFO_DEPTH)
     else
@@ -259,54 +265,54 @@ module mrc_arb_checker
     else $error("mrc_arb_checker: port %0d ready in reset", port);
 
     a_waiting_bound :
-    assert property (@(posedge clk) disable iff (!armed_q) waiting[port] <= REQ_FIFO_DEPTH)
+    assert property (@(posedge clk) disable iff (!armed) waiting[port] <= REQ_FIFO_DEPTH)
     else $error("mrc_arb_checker: port %0d request queue overflow", port);
 
     a_ready_low_only_full :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         !mrc_pipe_req_ready[port] |-> waiting[port] == REQ_FIFO_DEPTH)
     else $error("mrc_arb_checker: port %0d not ready with room in its queue", port);
 
     a_req_push_room :
-    assert property (@(posedge clk) disable iff (!armed_q) in_valid_q[port] |-> req_push_ready[port])
+    assert property (@(posedge clk) disable iff (!armed) in_valid_q[port] |-> req_push_ready[port])
     else $error("mrc_arb_checker: port %0d request dropped at the queue", port);
 
     a_sample_push_room :
-    assert property (@(posedge clk) disable iff (!armed_q) sample_push[port] |-> sample_push_ready[port])
+    assert property (@(posedge clk) disable iff (!armed) sample_push[port] |-> sample_push_ready[port])
     else $error("mrc_arb_checker: port %0d sample dropped at the queue", port);
 
     a_sample_has_request :
-    assert property (@(posedge clk) disable iff (!armed_q) sample_arrive[port] |-> head_valid[port])
+    assert property (@(posedge clk) disable iff (!armed) sample_arrive[port] |-> head_valid[port])
     else $error("mrc_arb_checker: port %0d sample arrived with no request queued", port);
 
     a_sample_request_stream :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_sample_valid[port] |-> {1'b0, arb_ledger_sample_stream[port]} <
             (STREAM_W + 1)'(NUM_STREAMS))
     else $error("mrc_arb_checker: port %0d sample asked for a missing stream", port);
 
     a_sample_follows_accept :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_sample_valid[port] |-> in_valid_q[port])
     else $error("mrc_arb_checker: port %0d sample asked without a request", port);
 
     // CREDITS AND TAGS
     a_credit_bound :
-    assert property (@(posedge clk) disable iff (!armed_q) in_service[port] <= RSP_FIFO_DEPTH)
+    assert property (@(posedge clk) disable iff (!armed) in_service[port] <= RSP_FIFO_DEPTH)
     else $error("mrc_arb_checker: port %0d issued past its response credits", port);
 
     a_rsp_push_room :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         rsp_queue_push[port] |-> rsp_queue_push_ready[port])
     else $error("mrc_arb_checker: port %0d response dropped at the queue", port);
 
     a_take_free_entry :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_take[port] |-> ledger_arb_free_valid[port])
     else $error("mrc_arb_checker: port %0d took a ledger entry that was not free", port);
 
     a_take_issues :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_take[port] |=> arb_blk_issue_valid &&
             arb_blk_issue.port == PORT_W'(port) && arb_blk_issue.tag == $past(
         ledger_arb_free_tag[port]
@@ -315,7 +321,7 @@ module mrc_arb_checker
 
     // RESPONSE HANDSHAKE
     a_rsp_held :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         mrc_pipe_rsp_valid[port] && !pipe_mrc_rsp_ready[port] |=>
             mrc_pipe_rsp_valid[port] && $stable(
         mrc_pipe_rsp[port]
@@ -323,51 +329,51 @@ module mrc_arb_checker
     else $error("mrc_arb_checker: port %0d response dropped or changed while stalled", port);
 
     c_port_full :
-    cover property (@(posedge clk) disable iff (!armed_q) !mrc_pipe_req_ready[port]);
+    cover property (@(posedge clk) disable iff (!armed) !mrc_pipe_req_ready[port]);
 
     c_sample_bypass :
-    cover property (@(posedge clk) disable iff (!armed_q)
+    cover property (@(posedge clk) disable iff (!armed)
         sample_arrive[port] && arb_ledger_take[port]);
 
     c_rsp_stall :
-    cover property (@(posedge clk) disable iff (!armed_q)
+    cover property (@(posedge clk) disable iff (!armed)
         mrc_pipe_rsp_valid[port] && !pipe_mrc_rsp_ready[port]);
   end
 
   // ISSUE
   a_take_onehot :
-  assert property (@(posedge clk) disable iff (!armed_q) $onehot0(arb_ledger_take))
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(arb_ledger_take))
   else $error("mrc_arb_checker: more than one port granted");
 
   a_issue_follows_take :
-  assert property (@(posedge clk) disable iff (!armed_q) arb_blk_issue_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) arb_blk_issue_valid |-> $past(
       arb_ledger_take != '0
   ))
   else $error("mrc_arb_checker: issue without a grant");
 
   a_issue_interval :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid |=> !arb_blk_issue_valid [* ISSUE_INTERVAL - 1])
   else $error("mrc_arb_checker: issues closer than %0d cycles", ISSUE_INTERVAL);
 
   a_issue_port :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid |-> {1'b0, arb_blk_issue.port} < (PORT_W + 1)'(NUM_PORTS))
   else $error("mrc_arb_checker: issue names port %0d", arb_blk_issue.port);
 
   a_issue_gate_stream :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid |-> issue_known == (arb_blk_issue.gate != STATUS_STREAM))
   else $error("mrc_arb_checker: STREAM status disagrees with the stream index");
 
   // STREAM SERIALIZATION
   a_stream_serial :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid && issue_known |-> !in_blk_q[issue_index])
   else $error("mrc_arb_checker: stream %0d issued while in mrc_blk", arb_blk_issue.req.stream);
 
   a_done_matches_issue :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_arb_done_valid && done_known |-> in_blk_q[done_index])
   else $error("mrc_arb_checker: done for stream %0d with nothing in mrc_blk", blk_arb_done_stream);
 
@@ -393,19 +399,19 @@ module mrc_arb_checker
   end
 
   a_blk_rsp_latency :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_arb_rsp_valid == issue_delay_q[BLK_LATENCY-1] &&
           (!blk_arb_rsp_valid || blk_arb_rsp.port == port_delay_q[BLK_LATENCY-1]))
   else $error("mrc_arb_checker: mrc_blk response not %0d cycles after its issue", BLK_LATENCY);
 
   a_blk_done_latency :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_arb_done_valid == issue_delay_q[BLK_LATENCY-1] &&
           (!blk_arb_done_valid || blk_arb_done_stream == stream_delay_q[BLK_LATENCY-1]))
   else $error("mrc_arb_checker: mrc_blk done not %0d cycles after its issue", BLK_LATENCY);
 
   a_blk_rsp_port :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_arb_rsp_valid |-> {1'b0, blk_arb_rsp.port} < (PORT_W + 1)'(NUM_PORTS))
   else $error("mrc_arb_checker: mrc_blk response for port %0d", blk_arb_rsp.port);
 
@@ -425,7 +431,7 @@ module mrc_arb_checker
   end
 
   a_err_rows :
-  assert property (@(posedge clk) disable iff (!armed_q) !err_foreign)
+  assert property (@(posedge clk) disable iff (!armed) !err_foreign)
   else $error("mrc_arb_checker: error bit outside the gating errors or the stream range");
 
   // A served request keeps its stream busy from its issue through the cycle
@@ -443,19 +449,19 @@ module mrc_arb_checker
   end
 
   a_busy_in_blk :
-  assert property (@(posedge clk) disable iff (!armed_q) !busy_missing)
+  assert property (@(posedge clk) disable iff (!armed) !busy_missing)
   else $error("mrc_arb_checker: a stream served in mrc_blk is not busy");
 
   c_issue_every_interval :
-  cover property (@(posedge clk) disable iff (!armed_q)
+  cover property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid ##ISSUE_INTERVAL arb_blk_issue_valid);
 
   c_gated_issue :
-  cover property (@(posedge clk) disable iff (!armed_q)
+  cover property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid && arb_blk_issue.gate != STATUS_OK);
 
   c_busy :
-  cover property (@(posedge clk) disable iff (!armed_q) arb_regs_busy != '0);
+  cover property (@(posedge clk) disable iff (!armed) arb_regs_busy != '0);
 
 endmodule
 

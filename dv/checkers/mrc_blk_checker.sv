@@ -36,6 +36,7 @@ module mrc_blk_checker
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
   logic armed_q;
+  logic armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,68 +46,73 @@ module mrc_blk_checker
     end
   end
 
+  // rst_n also holds the assertions off. Under a two-state random start the
+  // reset can start low and never fall, and armed_q then keeps its random
+  // start value up to the first clock edge.
+  assign armed = armed_q && rst_n;
+
   logic [6:0] issue_addr;
 
   assign issue_addr = {arb_blk_issue.req.stream, arb_blk_issue.req.frame[0]};
 
   // ISSUE AND RESULT TIMING
   a_issue_interval :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid |=> !arb_blk_issue_valid [* (ISSUE_INTERVAL - 1)])
   else $error("mrc_blk_checker: issues closer than ISSUE_INTERVAL");
 
   a_result_latency :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid |-> ##BLK_LATENCY blk_arb_rsp_valid)
   else $error("mrc_blk_checker: no response BLK_LATENCY cycles after issue");
 
   a_result_has_issue :
-  assert property (@(posedge clk) disable iff (!armed_q) blk_arb_rsp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) blk_arb_rsp_valid |-> $past(
       arb_blk_issue_valid, BLK_LATENCY
   ))
   else $error("mrc_blk_checker: response without an issue BLK_LATENCY cycles before");
 
   a_result_together :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_arb_rsp_valid == blk_ledger_wb_valid && blk_arb_rsp_valid == blk_arb_done_valid)
   else $error("mrc_blk_checker: response, writeback and done apart");
 
   a_done_stream :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_arb_done_valid |-> blk_arb_done_stream == blk_arb_rsp.rsp.stream)
   else $error("mrc_blk_checker: done names another stream than the response");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!armed_q) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {blk_arb_rsp_valid, blk_ctx_rd_valid, blk_ctx_wr_valid, blk_regs_err}
   ))
   else $error("mrc_blk_checker: unknown control output");
 
   // CONTEXT PHASES
   a_phase_counts :
-  assert property (@(posedge clk) disable iff (!armed_q) 1'b1 |=> ctx_phase == $past(
+  assert property (@(posedge clk) disable iff (!armed) 1'b1 |=> ctx_phase == $past(
       ctx_phase
   ) + 2'd1)
   else $error("mrc_blk_checker: ctx_phase does not count");
 
   a_read_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ctx_rd_valid |-> ctx_phase == PHASE_BLK_READ)
   else $error("mrc_blk_checker: context read outside its phase");
 
   a_write_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ctx_wr_valid |-> ctx_phase == PHASE_BLK_WRITE)
   else $error("mrc_blk_checker: context write outside its phase");
 
   // The read goes out in the one read phase among the issue cycle and the three after it.
   a_read_at_issue :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid && ctx_phase == 2'd0 |-> blk_ctx_rd_valid && blk_ctx_rd_addr == issue_addr)
   else $error("mrc_blk_checker: read missing in the issue cycle");
 
   a_read_after_one :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid && ctx_phase == 2'd3 |=>
       blk_ctx_rd_valid && blk_ctx_rd_addr == $past(
       issue_addr
@@ -114,7 +120,7 @@ module mrc_blk_checker
   else $error("mrc_blk_checker: read missing one cycle after issue");
 
   a_read_after_two :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid && ctx_phase == 2'd2 |-> ##2
       blk_ctx_rd_valid && blk_ctx_rd_addr == $past(
       issue_addr, 2
@@ -122,7 +128,7 @@ module mrc_blk_checker
   else $error("mrc_blk_checker: read missing two cycles after issue");
 
   a_read_after_three :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid && ctx_phase == 2'd1 |-> ##3
       blk_ctx_rd_valid && blk_ctx_rd_addr == $past(
       issue_addr, 3
@@ -130,7 +136,7 @@ module mrc_blk_checker
   else $error("mrc_blk_checker: read missing three cycles after issue");
 
   a_read_has_issue :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ctx_rd_valid |-> arb_blk_issue_valid || $past(
       arb_blk_issue_valid
   ) || $past(
@@ -142,48 +148,48 @@ module mrc_blk_checker
 
   // The sum word is written by the last stage at the latest.
   a_write_deadline :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       wr_ready_s19 |-> ##3 (blk_ctx_wr_valid || !wr_pending_q))
   else $error("mrc_blk_checker: sum word not written by the response cycle");
 
   a_write_has_request :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ctx_wr_valid |-> wr_ready_s19 || wr_pending_q)
   else $error("mrc_blk_checker: sum write without a served request");
 
   // SHARED AND ALIGNED UNITS
   a_divider_not_shared_in_one_cycle :
-  assert property (@(posedge clk) disable iff (!armed_q) !(stage_valid_q[7] && stage_valid_q[9]))
+  assert property (@(posedge clk) disable iff (!armed) !(stage_valid_q[7] && stage_valid_q[9]))
   else $error("mrc_blk_checker: cap and share ratios meet at the divider");
 
   a_divider_operands_normalized :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       (stage_valid_q[9] && !kill_s9 && !num_zero_s9) ||
       (stage_valid_q[7] && !kill_s7 && block_cap_s7 != '0) |->
       div_in_dividend[MANT_W-1] && div_in_divisor[MANT_W-1])
   else $error("mrc_blk_checker: divider operand not normalized");
 
   a_sqrt_vod_aligned :
-  assert property (@(posedge clk) disable iff (!armed_q) sqrt_vod_valid == stage_valid_q[4])
+  assert property (@(posedge clk) disable iff (!armed) sqrt_vod_valid == stage_valid_q[4])
   else $error("mrc_blk_checker: VOD square root out of its stage");
 
   a_sqrt_mad_aligned :
-  assert property (@(posedge clk) disable iff (!armed_q) sqrt_mad_valid == stage_valid_q[3])
+  assert property (@(posedge clk) disable iff (!armed) sqrt_mad_valid == stage_valid_q[3])
   else $error("mrc_blk_checker: MAD square root out of its stage");
 
   a_divider_aligned :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       div_in_valid == (stage_valid_q[7] || stage_valid_q[9]) &&
       div_out_valid == (stage_valid_q[11] || stage_valid_q[13]))
   else $error("mrc_blk_checker: divider out of its stages");
 
   a_scale_aligned :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       cap_scale_valid == stage_valid_q[13] && share_scale_valid == stage_valid_q[15])
   else $error("mrc_blk_checker: target scaling out of its stages");
 
   a_errors_in_stage :
-  assert property (@(posedge clk) disable iff (!armed_q) blk_regs_err != '0 |-> stage_valid_q[6])
+  assert property (@(posedge clk) disable iff (!armed) blk_regs_err != '0 |-> stage_valid_q[6])
   else $error("mrc_blk_checker: error pulse outside stage 6");
 
 endmodule

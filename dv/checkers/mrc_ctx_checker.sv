@@ -23,6 +23,7 @@ module mrc_ctx_checker
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
   logic armed_q;
+  logic armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -31,6 +32,11 @@ module mrc_ctx_checker
       armed_q <= 1'b1;
     end
   end
+
+  // rst_n also holds the assertions off. Under a two-state random start the
+  // reset can start low and never fall, and armed_q then keeps its random
+  // start value up to the first clock edge.
+  assign armed = armed_q && rst_n;
 
   localparam int unsigned BANK_COUNT = 6;
 
@@ -89,59 +95,59 @@ module mrc_ctx_checker
 
   // PHASE COUNTER
   a_phase_counts :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       phase_past_valid_q |-> ctx_phase == phase_past_q + 2'd1)
   else $error("mrc_ctx_checker: phase %0d does not follow %0d", ctx_phase, phase_past_q);
 
   // PHASE DISCIPLINE
   a_blk_read_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ctx_rd_valid |-> ctx_phase == PHASE_BLK_READ)
   else $error("mrc_ctx_checker: block read in phase %0d", ctx_phase);
 
   a_blk_write_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ctx_wr_valid |-> ctx_phase == PHASE_BLK_WRITE)
   else $error("mrc_ctx_checker: block write in phase %0d", ctx_phase);
 
   a_alloc_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_ctx_req_valid |-> ctx_phase == PHASE_ALLOC)
   else $error("mrc_ctx_checker: alloc access in phase %0d", ctx_phase);
 
   a_fit_phase :
-  assert property (@(posedge clk) disable iff (!armed_q) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
+  assert property (@(posedge clk) disable iff (!armed) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
   else $error("mrc_ctx_checker: fit access in phase %0d", ctx_phase);
 
   a_debug_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       ctx_regs_dbg_ready |-> ctx_phase == PHASE_ALLOC && !alloc_ctx_req_valid)
   else $error("mrc_ctx_checker: debug read offered outside a free alloc slot");
 
   // BANK EXCLUSIVITY
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank
     a_one_user :
-    assert property (@(posedge clk) disable iff (!armed_q) bank_users[bank] <= 3'd1)
+    assert property (@(posedge clk) disable iff (!armed) bank_users[bank] <= 3'd1)
     else $error("mrc_ctx_checker: %0d accesses meet on bank %0d", bank_users[bank], bank);
   end
 
   // CLIENT ADDRESSES
   a_alloc_range :
-  assert property (@(posedge clk) disable iff (!armed_q) alloc_ctx_req_valid |-> in_range(
+  assert property (@(posedge clk) disable iff (!armed) alloc_ctx_req_valid |-> in_range(
       alloc_ctx_bank, alloc_ctx_addr
   ))
   else
     $error("mrc_ctx_checker: alloc bank %0d word %0d out of range", alloc_ctx_bank, alloc_ctx_addr);
 
   a_fit_range :
-  assert property (@(posedge clk) disable iff (!armed_q) fit_ctx_req_valid |-> in_range(
+  assert property (@(posedge clk) disable iff (!armed) fit_ctx_req_valid |-> in_range(
       fit_ctx_bank, fit_ctx_addr
   ))
   else $error("mrc_ctx_checker: fit bank %0d word %0d out of range", fit_ctx_bank, fit_ctx_addr);
 
   // DEBUG HANDSHAKE
   a_debug_held :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       regs_ctx_dbg_valid && !ctx_regs_dbg_ready |=>
       regs_ctx_dbg_valid && $stable(
       regs_ctx_dbg_bank
@@ -151,11 +157,11 @@ module mrc_ctx_checker
   else $error("mrc_ctx_checker: debug request dropped or changed before ready");
 
   a_debug_latency :
-  assert property (@(posedge clk) disable iff (!armed_q) debug_take |-> ##2 ctx_regs_dbg_rvalid)
+  assert property (@(posedge clk) disable iff (!armed) debug_take |-> ##2 ctx_regs_dbg_rvalid)
   else $error("mrc_ctx_checker: debug data not returned two cycles after the read");
 
   a_debug_no_spurious :
-  assert property (@(posedge clk) disable iff (!armed_q) !debug_take |-> ##2 !ctx_regs_dbg_rvalid)
+  assert property (@(posedge clk) disable iff (!armed) !debug_take |-> ##2 !ctx_regs_dbg_rvalid)
   else $error("mrc_ctx_checker: debug data returned without a read");
 
 endmodule

@@ -18,6 +18,7 @@ module mrc_fifo_checker #(
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
   logic armed_q;
+  logic armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -26,6 +27,11 @@ module mrc_fifo_checker #(
       armed_q <= 1'b1;
     end
   end
+
+  // rst_n also holds the assertions off. Under a two-state random start the
+  // reset can start low and never fall, and armed_q then keeps its random
+  // start value up to the first clock edge.
+  assign armed = armed_q && rst_n;
 
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
 
@@ -44,36 +50,36 @@ module mrc_fifo_checker #(
 
   // FULL AND EMPTY
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!armed_q) (count == FULL_COUNT) |-> !push_fire)
+  assert property (@(posedge clk) disable iff (!armed) (count == FULL_COUNT) |-> !push_fire)
   else $error("mrc_fifo_checker: push accepted while full");
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!armed_q) (count == '0) |-> !pop_fire)
+  assert property (@(posedge clk) disable iff (!armed) (count == '0) |-> !pop_fire)
   else $error("mrc_fifo_checker: pop while empty");
 
   // OCCUPANCY
   // The count cannot pass the depth when DEPTH + 1 is a power of two.
   if (DEPTH + 1 < (1 << COUNT_W)) begin : g_count_range
     a_count_in_range :
-    assert property (@(posedge clk) disable iff (!armed_q) count <= FULL_COUNT)
+    assert property (@(posedge clk) disable iff (!armed) count <= FULL_COUNT)
     else $error("mrc_fifo_checker: count %0d above depth", count);
   end
 
   a_count_follows_transfers :
-  assert property (@(posedge clk) disable iff (!armed_q) 1'b1 |=> count == count_next_q)
+  assert property (@(posedge clk) disable iff (!armed) 1'b1 |=> count == count_next_q)
   else $error("mrc_fifo_checker: count does not follow push and pop");
 
   a_ready_matches_count :
-  assert property (@(posedge clk) disable iff (!armed_q) push_ready == (count != FULL_COUNT))
+  assert property (@(posedge clk) disable iff (!armed) push_ready == (count != FULL_COUNT))
   else $error("mrc_fifo_checker: push_ready disagrees with count");
 
   a_valid_matches_count :
-  assert property (@(posedge clk) disable iff (!armed_q) pop_valid == (count != '0))
+  assert property (@(posedge clk) disable iff (!armed) pop_valid == (count != '0))
   else $error("mrc_fifo_checker: pop_valid disagrees with count");
 
   // HEAD HOLD
   a_head_held :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       pop_valid && !pop_ready |=> pop_valid && pop_data === pop_data_q)
   else $error("mrc_fifo_checker: head entry changed before it was popped");
 

@@ -47,6 +47,7 @@ module mrc_fit_checker
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
   logic armed_q;
+  logic armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,6 +56,11 @@ module mrc_fit_checker
       armed_q <= 1'b1;
     end
   end
+
+  // rst_n also holds the assertions off. Under a two-state random start the
+  // reset can start low and never fall, and armed_q then keeps its random
+  // start value up to the first clock edge.
+  assign armed = armed_q && rst_n;
 
   localparam int unsigned ORDER_DEPTH = 256;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
@@ -134,7 +140,7 @@ module mrc_fit_checker
   end
 
   a_handoff_in_order :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       handoff |-> fit_alloc_job.stream == handoff_expected)
   else
     $error(
@@ -144,7 +150,7 @@ module mrc_fit_checker
     );
 
   a_drop_in_order :
-  assert property (@(posedge clk) disable iff (!armed_q) job_drop |-> job_stream == drop_expected)
+  assert property (@(posedge clk) disable iff (!armed) job_drop |-> job_stream == drop_expected)
   else
     $error(
         "mrc_fit_checker: job of stream %0d dropped, stream %0d is next in order",
@@ -153,7 +159,7 @@ module mrc_fit_checker
     );
 
   a_handoff_descriptor :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       handoff |-> fit_alloc_job.kind == expected_q[fit_alloc_job.stream].kind &&
       fit_alloc_job.frame == expected_q[fit_alloc_job.stream].frame &&
       fit_alloc_job.gen == expected_q[fit_alloc_job.stream].gen &&
@@ -165,13 +171,13 @@ module mrc_fit_checker
     );
 
   a_drop_is_stale :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       job_drop |-> regs_stream_gen[job_stream] != expected_q[job_stream].gen)
   else $error("mrc_fit_checker: job of stream %0d dropped at its current generation", job_stream);
 
   // BUSY FLAGS
   a_busy_matches_jobs :
-  assert property (@(posedge clk) disable iff (!armed_q) fit_regs_job_busy == (queued_q | in_alloc_q))
+  assert property (@(posedge clk) disable iff (!armed) fit_regs_job_busy == (queued_q | in_alloc_q))
   else
     $error(
         "mrc_fit_checker: busy %h, jobs queued %h, in alloc %h",
@@ -183,13 +189,13 @@ module mrc_fit_checker
   // ONE JOB PER STREAM
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     a_no_second_job :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         push_mask[s] |-> !fit_regs_job_busy[s] && !queued_q[s] && !in_alloc_q[s])
     else $error("mrc_fit_checker: job queued for stream %0d while its previous job is pending", s);
   end
 
   a_take_not_in_alloc :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       pick_take |-> !in_alloc_q[pick_stream] &&
                     !(fit_alloc_job_valid && fit_alloc_job.stream == pick_stream))
   else
@@ -198,7 +204,7 @@ module mrc_fit_checker
     );
 
   a_done_from_alloc :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_fit_job_done_valid |-> in_alloc_q[alloc_fit_job_done_stream])
   else
     $error(
@@ -207,7 +213,7 @@ module mrc_fit_checker
     );
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!armed_q) 32'(queue_fill) <= NUM_STREAMS)
+  assert property (@(posedge clk) disable iff (!armed) 32'(queue_fill) <= NUM_STREAMS)
   else $error("mrc_fit_checker: %0d masks queued", queue_fill);
 
   // HAND-OFF HANDSHAKE
@@ -224,31 +230,31 @@ module mrc_fit_checker
   end
 
   a_job_held :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       held_valid_q |-> fit_alloc_job_valid && fit_alloc_job == held_job_q)
   else $error("mrc_fit_checker: job withdrawn or changed before alloc took it");
 
   // MODEL FIT
   a_engine_start_idle :
-  assert property (@(posedge clk) disable iff (!armed_q) engine_start |-> !engine_busy)
+  assert property (@(posedge clk) disable iff (!armed) engine_start |-> !engine_busy)
   else $error("mrc_fit_checker: fit started while the engine is busy");
 
   a_engine_physical :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       engine_done && engine_fitted |-> engine_model.sigma != '0)
   else $error("mrc_fit_checker: fit stored a zero sigma");
 
   assign level_write = fit_ctx_req_valid && fit_ctx_req.write && fit_ctx_req.bank == BANK_LEVEL;
 
   a_level_writer :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       level_write |-> back_level_write || start_level_write)
   else $error("mrc_fit_checker: level word written outside the back end and stream start");
 
   // The job takes its frame's level from the frame's own record, which job
   // f - 2 or the start wrote and job f has not yet replaced.
   a_record_of_frame :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       record_arrival |-> record_word.valid && record_word.frame == job_frame &&
                          32'(record_word.level) < NUM_LEVELS)
   else
@@ -260,7 +266,7 @@ module mrc_fit_checker
 
   // CTX AND LEDGER
   a_fit_phase :
-  assert property (@(posedge clk) disable iff (!armed_q) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
+  assert property (@(posedge clk) disable iff (!armed) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
   else $error("mrc_fit_checker: ctx access in phase %0d", ctx_phase);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,7 +282,7 @@ module mrc_fit_checker
   end
 
   a_closed_slot_frame :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       query_sent_q && ledger_slot_closed |-> ledger_slot_frame == query_frame_q)
   else
     $error(

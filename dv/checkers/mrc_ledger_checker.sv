@@ -49,6 +49,7 @@ module mrc_ledger_checker
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
   logic armed_q;
+  logic armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,6 +58,11 @@ module mrc_ledger_checker
       armed_q <= 1'b1;
     end
   end
+
+  // rst_n also holds the assertions off. Under a two-state random start the
+  // reset can start low and never fall, and armed_q then keeps its random
+  // start value up to the first clock edge.
+  assign armed = armed_q && rst_n;
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
@@ -132,12 +138,12 @@ module mrc_ledger_checker
 
     // TAKE
     a_take_offered :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_take[port] |-> ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d took an entry that was not offered", port);
 
     a_take_free_entry :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_take[port] |-> free_tag_in_range[port] && !free_tag_live[port])
     else
       $error(
@@ -146,7 +152,7 @@ module mrc_ledger_checker
 
     // OFFER
     a_offer_free_entry :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         ledger_arb_free_valid[port] |-> free_tag_in_range[port] && !free_tag_live[port])
     else
       $error(
@@ -157,19 +163,19 @@ module mrc_ledger_checker
 
     // A free entry must be offered once two cycles have passed without a take.
     a_offer_when_free :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         shadow_free[port] != '0 && !arb_ledger_take[port] ##1 !arb_ledger_take[port]
         |=> ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d has free entries but offers none", port);
 
     a_offer_empty_pool :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         shadow_free[port] == '0 |-> !ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d offers an entry from a full pool", port);
 
     // RETIRE
     a_retire_live_entry :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         match_hit_s2[port] |-> retire_live[port] && retire_filled[port])
     else
       $error(
@@ -182,7 +188,7 @@ module mrc_ledger_checker
 
   // WRITEBACK
   a_writeback_live_entry :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ledger_wb_valid |-> wb_in_range && wb_live && !wb_filled)
   else
     $error(
@@ -196,7 +202,7 @@ module mrc_ledger_checker
   // The total at issue covers a writeback of the issued stream only up to the
   // cycle before the issue.
   a_issue_after_writeback :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid && blk_ledger_wb_valid && !blk_ledger_wb.kill
       |-> blk_ledger_wb.stream != arb_blk_issue.req.stream)
   else
@@ -267,14 +273,14 @@ module mrc_ledger_checker
     end
 
     a_one_port_per_stream :
-    assert property (@(posedge clk) disable iff (!armed_q) $onehot0(count_ports))
+    assert property (@(posedge clk) disable iff (!armed) $onehot0(count_ports))
     else
       $error(
           "mrc_ledger_checker: stream %0d counts feedback of ports %b together", stream, count_ports
       );
 
     a_inflight_balance :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         balance_armed_q |-> inflight == outstanding_alloc)
     else
       $error(
@@ -285,7 +291,7 @@ module mrc_ledger_checker
       );
 
     a_correction_balance :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         slot_committed[stream][current] - stream_sample[stream].correction == current_fed_alloc)
     else
       $error(
@@ -298,7 +304,7 @@ module mrc_ledger_checker
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_slot
       a_idle_slot_owes_nothing :
-      assert property (@(posedge clk) disable iff (!armed_q)
+      assert property (@(posedge clk) disable iff (!armed)
           slot_outstanding[stream][slot] == '0 |-> slot_out_alloc[stream][slot] == '0)
       else
         $error(
@@ -415,7 +421,7 @@ module mrc_ledger_checker
     end
 
     a_reuse_advances :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         ledger_arb_free_valid[port] && offer_in_range
         |-> ledger_arb_free_tag[port].reuse == reference_reuse_q[port][offer_entry] + 1'b1)
     else
@@ -426,11 +432,11 @@ module mrc_ledger_checker
       );
 
     a_live_kept :
-    assert property (@(posedge clk) disable iff (!armed_q) design_live == reference_live_q[port])
+    assert property (@(posedge clk) disable iff (!armed) design_live == reference_live_q[port])
     else $error("mrc_ledger_checker: port %0d live entries differ from the reference", port);
 
     a_retire_exact :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         match_hit_s2[port] == retire_expected[port])
     else
       $error(
@@ -550,7 +556,7 @@ module mrc_ledger_checker
         timeout_rise[stream] == '0 && !timeout_rise_q[stream];
 
     a_inflight_reference :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         check |-> design_inflight == expected_before_q[stream])
     else
       $error(

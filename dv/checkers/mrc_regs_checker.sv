@@ -45,6 +45,7 @@ module mrc_regs_checker
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
   logic armed_q;
+  logic armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,6 +54,11 @@ module mrc_regs_checker
       armed_q <= 1'b1;
     end
   end
+
+  // rst_n also holds the assertions off. Under a two-state random start the
+  // reset can start low and never fall, and armed_q then keeps its random
+  // start value up to the first clock edge.
+  assign armed = armed_q && rst_n;
 
   // REFERENCE HISTORY
   mrc_stream_state_e [NUM_STREAMS-1:0] state_prev_q;
@@ -79,11 +85,11 @@ module mrc_regs_checker
 
   // APB COMPLETION
   a_pready_in_access :
-  assert property (@(posedge clk) disable iff (!armed_q) apb_pready |-> apb_psel && apb_penable)
+  assert property (@(posedge clk) disable iff (!armed) apb_pready |-> apb_psel && apb_penable)
   else $error("mrc_regs_checker: PREADY outside an access phase");
 
   a_pslverr_with_pready :
-  assert property (@(posedge clk) disable iff (!armed_q) apb_pslverr |-> apb_pready)
+  assert property (@(posedge clk) disable iff (!armed) apb_pslverr |-> apb_pready)
   else $error("mrc_regs_checker: PSLVERR without PREADY");
 
   // The first edge after power-up still samples power-up values, because a
@@ -101,12 +107,12 @@ module mrc_regs_checker
 
   // APB MASTER
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
                    apb_psel && !apb_penable |=> apb_psel && apb_penable)
   else $error("mrc_regs_checker: setup phase not followed by an access phase");
 
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
                    apb_psel && apb_penable && !apb_pready |=>
                    apb_psel && apb_penable && $stable(
       apb_paddr
@@ -119,16 +125,16 @@ module mrc_regs_checker
 
   // FRAME END
   a_fe_ready_outside_reset :
-  assert property (@(posedge clk) disable iff (!armed_q) mrc_pipe_fe_ready)
+  assert property (@(posedge clk) disable iff (!armed) mrc_pipe_fe_ready)
   else $error("mrc_regs_checker: frame-end ready low outside reset");
 
   a_fe_valid_matches_mask :
-  assert property (@(posedge clk) disable iff (!armed_q) regs_fe_valid == (regs_fe_mask != '0))
+  assert property (@(posedge clk) disable iff (!armed) regs_fe_valid == (regs_fe_mask != '0))
   else $error("mrc_regs_checker: taken frame-end valid disagrees with its mask");
 
   // COMMIT
   a_commit_with_frame_end :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       (regs_fe_commit_mask & ~regs_fe_mask) == '0)
   else $error("mrc_regs_checker: commit carried without a taken frame end");
 
@@ -141,12 +147,12 @@ module mrc_regs_checker
   end
 
   a_commit_carried_once :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       (regs_fe_commit_mask & ~carry_allowed_q) == '0)
   else $error("mrc_regs_checker: commit carried twice or without a pending commit");
 
   a_commit_done_carried :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_regs_commit_done_valid |-> commit_pending[alloc_regs_commit_done_stream] &&
                                        commit_carried[alloc_regs_commit_done_stream])
   else
@@ -157,7 +163,7 @@ module mrc_regs_checker
 
   // START JOBS
   a_start_names_starting_stream :
-  assert property (@(posedge clk) disable iff (!armed_q) regs_fit_start_valid |->
+  assert property (@(posedge clk) disable iff (!armed) regs_fit_start_valid |->
                    32'(regs_fit_start_stream) < NUM_STREAMS &&
                    regs_stream_state[regs_fit_start_stream] == STREAM_STARTING)
   else
@@ -167,12 +173,12 @@ module mrc_regs_checker
 
   // SHADOW READ PORT
   a_shadow_rvalid :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
                    history_valid_q |-> regs_alloc_shadow_rvalid == alloc_fire_prev_q)
   else $error("mrc_regs_checker: shadow read data valid out of turn");
 
   a_shadow_request_held :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
                    alloc_regs_shadow_valid && !regs_alloc_shadow_ready |=>
                    alloc_regs_shadow_valid && $stable(
       alloc_regs_shadow_stream
@@ -181,7 +187,7 @@ module mrc_regs_checker
 
   // CONTEXT DEBUG PORT
   a_ctx_request_held :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
                    regs_ctx_dbg_valid && !ctx_regs_dbg_ready |=>
                    regs_ctx_dbg_valid && $stable(
       regs_ctx_dbg_bank
@@ -202,51 +208,51 @@ module mrc_regs_checker
         (state_prev_q[s] != STREAM_ACTIVE);
 
     a_edge_from_disabled :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      regs_stream_state[s] == STREAM_DISABLED |=>
                      regs_stream_state[s] inside {STREAM_DISABLED, STREAM_STARTING})
     else $error("mrc_regs_checker: stream %0d left DISABLED for %s", s, regs_stream_state[s].name);
 
     a_edge_from_starting :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      regs_stream_state[s] == STREAM_STARTING |=>
                      regs_stream_state[s] inside {STREAM_STARTING, STREAM_ACTIVE, STREAM_FLUSHING})
     else $error("mrc_regs_checker: stream %0d left STARTING for %s", s, regs_stream_state[s].name);
 
     a_edge_from_active :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      regs_stream_state[s] == STREAM_ACTIVE |=>
                      regs_stream_state[s] inside {STREAM_ACTIVE, STREAM_FLUSHING})
     else $error("mrc_regs_checker: stream %0d left ACTIVE for %s", s, regs_stream_state[s].name);
 
     a_edge_from_flushing :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      regs_stream_state[s] == STREAM_FLUSHING |=>
                      regs_stream_state[s] inside {STREAM_FLUSHING, STREAM_DISABLED, STREAM_STARTING})
     else $error("mrc_regs_checker: stream %0d left FLUSHING for %s", s, regs_stream_state[s].name);
 
     a_gen_advances_on_flush :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      entered_flushing |-> regs_stream_gen[s] == gen_prev_q[s] + GEN_W'(1))
     else $error("mrc_regs_checker: stream %0d entered FLUSHING without a new generation", s);
 
     a_gen_steady_otherwise :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      history_valid_q && !entered_flushing |-> regs_stream_gen[s] == gen_prev_q[s])
     else $error("mrc_regs_checker: stream %0d changed generation outside a flush", s);
 
     a_frame_zero_on_active :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      entered_active |-> regs_stream_frame[s] == '0)
     else $error("mrc_regs_checker: stream %0d became ACTIVE at frame %0d", s, regs_stream_frame[s]);
 
     a_frame_end_of_active_stream :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      history_valid_q && regs_fe_mask[s] |-> state_prev_q[s] == STREAM_ACTIVE)
     else $error("mrc_regs_checker: frame end taken for stream %0d, which was not ACTIVE", s);
 
     a_frame_end_spacing :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
                      history_valid_q && regs_fe_mask[s] |-> !fe_mask_prev_q[s])
     else $error("mrc_regs_checker: stream %0d took frame ends in consecutive cycles", s);
 
