@@ -219,47 +219,50 @@ module tb;
     tb_seed = $urandom;
     $display("test %s, stimulus seed %0d", test_name, tb_seed);
     defaults();
+    // Each test runs in a fork of its own, so that Verilator compiles it into a
+    // function of its own. One function holding every test took most of the C++
+    // build and could not be spread over several compiler jobs.
     case (test_name)
-      "smoke": test_smoke();
-      "random_init": test_random_init();
-      "backpressure": test_backpressure();
-      "burst_same_stream": test_burst_same_stream();
-      "letterbox": test_letterbox();
-      "fade_to_black": test_fade_to_black();
-      "full_load": test_full_load();
-      "big_frame": test_big_frame();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "reset_random_start": test_reset_mid_traffic();
-      "errors_isolation": test_errors_isolation();
-      "gating": test_gating();
-      "timeout": test_timeout();
-      "reset_registers": test_reset_registers();
-      "register_scope": test_register_scope();
-      "full_load_aligned": test_full_load_aligned();
-      "refit_bound": test_refit_bound();
-      "isolation": test_isolation();
-      "isolation_collide": test_isolation_collide();
-      "reset_quiet": test_reset_quiet();
-      "error_table": test_error_table();
-      "no_record": test_no_record();
-      "regs_header": test_regs_header();
-      "meetings": test_meetings();
-      "buffer_clamp": test_buffer_clamp();
-      "levels": test_levels();
-      "commit_quiet": test_commit_quiet();
-      "commit_load": test_commit_load();
-      "accuracy": test_accuracy();
-      "timeout_edges": test_timeout_edges();
-      "commit_structure": test_commit_structure();
-      "debug_reads": test_debug_reads();
-      "global_registers": test_global_registers();
-      "target_xi2": test_target_xi2();
-      "bounds": test_bounds();
-      "ctrl_meetings": test_ctrl_meetings();
-      "stale_job": test_stale_job();
-      "full_fifos": test_full_fifos();
-      "budget_limits": test_budget_limits();
-      "long_fit": test_long_fit();
+      "smoke": fork test_smoke(); join
+      "random_init": fork test_random_init(); join
+      "backpressure": fork test_backpressure(); join
+      "burst_same_stream": fork test_burst_same_stream(); join
+      "letterbox": fork test_letterbox(); join
+      "fade_to_black": fork test_fade_to_black(); join
+      "full_load": fork test_full_load(); join
+      "big_frame": fork test_big_frame(); join
+      "reset_mid_traffic": fork test_reset_mid_traffic(); join
+      "reset_random_start": fork test_reset_mid_traffic(); join
+      "errors_isolation": fork test_errors_isolation(); join
+      "gating": fork test_gating(); join
+      "timeout": fork test_timeout(); join
+      "reset_registers": fork test_reset_registers(); join
+      "register_scope": fork test_register_scope(); join
+      "full_load_aligned": fork test_full_load_aligned(); join
+      "refit_bound": fork test_refit_bound(); join
+      "isolation": fork test_isolation(); join
+      "isolation_collide": fork test_isolation_collide(); join
+      "reset_quiet": fork test_reset_quiet(); join
+      "error_table": fork test_error_table(); join
+      "no_record": fork test_no_record(); join
+      "regs_header": fork test_regs_header(); join
+      "meetings": fork test_meetings(); join
+      "buffer_clamp": fork test_buffer_clamp(); join
+      "levels": fork test_levels(); join
+      "commit_quiet": fork test_commit_quiet(); join
+      "commit_load": fork test_commit_load(); join
+      "accuracy": fork test_accuracy(); join
+      "timeout_edges": fork test_timeout_edges(); join
+      "commit_structure": fork test_commit_structure(); join
+      "debug_reads": fork test_debug_reads(); join
+      "global_registers": fork test_global_registers(); join
+      "target_xi2": fork test_target_xi2(); join
+      "bounds": fork test_bounds(); join
+      "ctrl_meetings": fork test_ctrl_meetings(); join
+      "stale_job": fork test_stale_job(); join
+      "full_fifos": fork test_full_fifos(); join
+      "budget_limits": fork test_budget_limits(); join
+      "long_fit": fork test_long_fit(); join
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end
