@@ -153,7 +153,7 @@ coverage: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	    +verilator+coverage+file+$(COVERAGE_DIR)/data/{test}.{seed}.dat +seed={seed} \
 	    +test={test} {plusargs}"; \
 	  tests=$$?; \
-	  python3 dv/coverage/coverage_check.py --data $(COVERAGE_DIR)/data/*.dat \
+	  python3 dv/coverage/coverage_check.py --list $(TEST_LIST) --data-dir $(COVERAGE_DIR)/data \
 	    --exclusions dv/coverage/exclusions --covergroups dv/tb/tb_coverage.svh --rtl rtl \
 	    --out $(COVERAGE_DIR)/report --target $(COVERAGE_TARGET); \
 	  check=$$?; \

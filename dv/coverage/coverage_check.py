@@ -21,6 +21,23 @@ class CheckError(Exception):
 
 
 # COVERAGE DATA
+# Every line of the test list must leave its data file. The simulation writes it only when
+# the test reaches its end, so a missing file is a test that crashed, stopped or timed out.
+def data_files(list_path, data_dir):
+    paths = []
+    for number, raw in enumerate(list_path.read_text().splitlines(), start=1):
+        words = raw.split()
+        if not words or words[0].startswith("#"):
+            continue
+        if len(words) < 2 or not words[1].isdigit():
+            raise CheckError(f"{list_path}:{number}: expected 'TEST_NAME SEED [plusargs...]':"
+                             f" {raw}")
+        paths.append((words[0], data_dir / f"{words[0]}.{words[1]}.dat"))
+    if not paths:
+        raise CheckError(f"{list_path}: no tests listed")
+    return paths
+
+
 def parse_point(line):
     match = POINT_PATTERN.match(line)
     if not match:
@@ -167,7 +184,9 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser(
         description="Merge coverage data, apply the exclusions and check the targets.")
-    parser.add_argument("--data", required=True, type=pathlib.Path, nargs="+")
+    parser.add_argument("--list", required=True, type=pathlib.Path, help="test list")
+    parser.add_argument("--data-dir", required=True, type=pathlib.Path,
+                        help="folder of the TEST.SEED.dat files")
     parser.add_argument("--exclusions", required=True, type=pathlib.Path)
     parser.add_argument("--covergroups", required=True, type=pathlib.Path,
                         help="source file of the test plan's covergroups")
@@ -186,11 +205,13 @@ def main():
 
 def check(args):
     args.out.mkdir(parents=True, exist_ok=True)
-    for path in args.data:
-        if not path.exists():
-            raise CheckError(f"{path} does not exist")
+    data = data_files(args.list, args.data_dir)
+    present = [path for _, path in data if path.exists()]
+    missing = [name for name, path in data if not path.exists()]
+    if not present:
+        raise CheckError(f"no coverage data in {args.data_dir}")
     merged = args.out / "merged.dat"
-    result = subprocess.run([args.tool, "--write", str(merged)] + [str(p) for p in args.data],
+    result = subprocess.run([args.tool, "--write", str(merged)] + [str(p) for p in present],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, check=False)
     if result.returncode != 0:
         raise CheckError(f"merge exited {result.returncode}: {result.stdout.decode()}")
@@ -233,7 +254,7 @@ def check(args):
             holes.append((fields["f"], number, f"{fields['t']}/{fields.get('o')}",
                           fields.get("page", "").split("/")[-1], text))
 
-    failures = []
+    failures = [f"no coverage data from {name}, which did not reach its end" for name in missing]
     for exclusion in code_exclusions:
         if not exclusion["matched"]:
             failures.append(f"{exclusion['where']}: the exclusion matches no coverage point")
