@@ -128,14 +128,17 @@ test-verilator-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 
 # COVERAGE
 # Lines and branches are counted in rtl/ only, and the covergroups of the test plan in the
-# testbench. C++ at -O0 builds in a fraction of the -O2 time, which outweighs the slower runs.
+# testbench. The model is built once. Its fast path is compiled at -O1, which runs the tests
+# about four times faster than -O0 for a fraction of the -O2 build time, and the set-up code at
+# -O0. Sixteen output groups spread the C++ over the build jobs.
 # A test's data counts when it reaches its end, known issues included. Verilator writes no data
 # after a fatal error, so an error ends a run only at the thousandth, and the check runs even
 # when a test fails so that its report is never lost.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET := 90
-COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user -O2 -CFLAGS -O0 \
-  --timescale 1ns/1ps -Wno-fatal -j $(JOBS)
+COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user -O2 \
+  --timescale 1ns/1ps -Wno-fatal -j $(JOBS) --output-groups 16 \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 coverage: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	rm -rf $(COVERAGE_DIR)
