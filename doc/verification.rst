@@ -300,9 +300,11 @@ below.
 * The error ratio of an intra period is the difference between the bits fed
   back for its frames and ``BITS_PER_FRAME`` times its frame count, divided by
   the latter, with one HGOP per intra period.
-* Under a random start state the port checker skips the first clock edge. A
-  flop whose asynchronous reset starts low sees no edge on it in simulation
-  and clears only at that edge, where real flops would already be clear.
+* Under a random start state the port checker skips the first clock edge,
+  and the unit checkers stay off while their reset input is low. A flop
+  whose asynchronous reset starts low sees no edge on it in a two-state
+  simulation and clears only at that edge, where real flops would already be
+  clear.
 
 Running
 -------
@@ -379,14 +381,17 @@ Not yet checked
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with Verilator, with line and
-branch coverage (``--coverage-line``) and covergroups (``--coverage-user``),
-runs every line of ``dv/tests/list`` and merges the data with
-``verilator_coverage``. Only points in ``rtl/`` count towards the line and
-branch figures, because ``dv/coverage/rtl_only.vlt`` turns coverage off in the
-testbench, the checkers and the macro models. ``dv/coverage/coverage_check.py``
-applies the exclusions, asks ``verilator_coverage --report summary`` for the
-figures of each unit and of the total, and writes every unhit point to
+``make coverage`` builds the top-level testbench once with Verilator, with
+line and branch coverage (``--coverage-line``) and covergroups
+(``--coverage-user``), runs every line of ``dv/tests/list`` from that build,
+JOBS at a time, and merges the data with ``verilator_coverage``. No other
+coverage is collected. The model's fast path is compiled at -O1 and the rest
+at -O0, in sixteen groups that the build jobs share. Only points in ``rtl/``
+count towards the line and branch figures, because
+``dv/coverage/rtl_only.vlt`` turns coverage off in the testbench, the checkers
+and the macro models. ``dv/coverage/coverage_check.py`` applies the
+exclusions, asks ``verilator_coverage --report summary`` for the figures of
+each unit and of the total, and writes every unhit point to
 ``build/coverage/report/report.txt``.
 
 We count Verilator's points. A line point is a block of statements and a
@@ -396,12 +401,14 @@ shapes of ``mrc_arb`` are counted apart. A module belongs to the unit whose
 instance tree reaches it, and modules reached from several units are counted
 as shared.
 
-The target is the customer's 90% of the RTL's lines and of its branches, taken
-on the totals. ``make coverage`` fails when either total is below it, when a
-cover point below is unhit, when a test fails that is not a known issue, when
-an exclusion no longer matches its source line and when an excluded point is
-hit. The data of a test counts once the test reaches its end, known issues
-included, so a test that fails on QPs still adds the lines it ran.
+The target is the specification's 90% of the RTL's lines and of its branches,
+taken on the totals. ``make coverage`` fails when either total is below it,
+when a cover point below is unhit, when a test fails that is not a known
+issue, when a listed test left no data file, when a line of the data cannot be
+parsed, when an exclusion no longer matches its source line and when an
+excluded point is hit. The data of a test counts once the test reaches its
+end, known issues included, so a test that fails on QPs still adds the lines
+it ran.
 
 Cover points
 ~~~~~~~~~~~~
@@ -510,9 +517,10 @@ specification says how the status can arise.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` built the tree of the commit that added the
-coverage tests and ran the 40 tests then in the list with JOBS=4. Every cover
-point of the test plan was hit, apart from the two excluded bins.
+The last run of ``make coverage`` built the tree of the commit that added it to
+CI and ran the 40 tests of the list with JOBS=3. It passed. Every test reached
+its end, every test outside the known issues passed, and every cover point of
+the test plan was hit, apart from the two excluded bins.
 
 .. list-table::
    :header-rows: 1
@@ -544,15 +552,18 @@ point of the test plan was hit, apart from the two excluded bins.
    * - shared
      - 91.3% (598/655)
      - 100.0% (74/74)
+   * - top
+     - 100.0% (1/1)
+     - 100.0% (2/2)
    * - total
      - 95.6% (1741/1822)
      - 97.9% (1260/1287)
 
-Both totals meet the target and the coverage check passed. ``make coverage``
-still failed, because ``random_init`` failed outside the known issues: from a
-random start state ``mrc_alloc_checker`` reported a commit done without the
-job done of its stream on every cycle until the thousandth error. No test of
-this section failed.
+Both totals meet the target. The figures equal those of the previous run, as
+the RTL has not changed, and 108 points were left unhit. The known issues
+failed as listed, except that ``accuracy`` kept the error ratio in 12 of 28
+intra periods under Verilator, against 11 of 28 in the simulator. We have not
+found the cause of that difference.
 
 These points were left unhit:
 
@@ -579,27 +590,67 @@ These points were left unhit:
   ``bounds`` aimed at with ``qp_min`` equal to ``qp_max`` and steps of 15
   without reaching them.
 * The ``default`` arms of five state cases (``mrc_alloc``,
-  ``mrc_alloc_budget`` twice, ``mrc_fit`` twice) and of the register select
-  in ``mrc_regs``, and single arms in ``mrc_alloc`` (line 268),
-  ``mrc_arb`` (line 148) and ``mrc_ledger`` (line 390). Whether these can be reached depends on
+  ``mrc_alloc_budget`` twice, ``mrc_fit`` twice) and of the register select in
+  ``mrc_regs``, and single arms in ``mrc_alloc`` (line 268), ``mrc_arb`` (line
+  148) and ``mrc_ledger`` (line 390). Whether these can be reached depends on
   encodings inside the units, which we have not read, so they are neither
   tested nor excluded.
 
-The run took 35 minutes on a machine shared with other jobs (load average 8
-to 18 on eight cores), of which the build took 411 s. The tests took 5,493 s
-of wall time between them, so we expect a run with JOBS=2 to take about 50
-minutes. That run was not made.
-``commit_structure``, ``commit_load``, ``errors_isolation``, ``full_load``
-and ``refit_bound`` take more than half of that, while the coverage tests
-above take 229 s together, none more than 56 s.
+The run took 10 min 10 s on eight cores shared with other jobs. The load
+average was 19 at the start and 10 at the end, and samples every 30 s ranged
+from 7 to 34. The times below are from that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - time
+   * - Verilator build
+     - 268.5 s (69 s to Verilate, 195 s of C++ with three jobs)
+   * - tests
+     - 882 s between them, about 340 s of wall time
+   * - longest tests
+     - ``commit_structure`` 160 s, ``commit_load`` 151 s, ``errors_isolation``
+       82 s, ``accuracy`` 70 s, ``full_load`` 68 s
+   * - merge and check
+     - 2 s
+
+On a machine with two cores and JOBS=2 we estimate about 12 minutes, at the
+same speed per core: 75 s of Verilation, 470 s of C++ CPU time (measured in
+a separate build) on two jobs, and at most 882 s of tests on two. That run
+has not been made, so the figure is an estimate.
+
+The same target took 35 minutes with JOBS=4 before. Three changes account for
+the difference. Verilator inlines every task into its caller, so the main
+``initial`` block of the testbench became one C++ function of 263,000 lines,
+whose compile alone took 12 minutes at -O0 under a load average near 50. Each
+test now runs in a ``fork`` of its own and becomes a separate function. The
+fast path is compiled at -O1 instead of -O0, which ran ``full_load`` in 64 s
+of CPU time instead of 295 s. The C++ goes into sixteen groups, where the
+default of one group per build job left most of the compile to two large
+files.
+
+Before the checker fix, ``random_init`` failed under Verilator. From a random
+start the reset synchronizer could begin low, so its output never fell and no
+flop saw the asynchronous reset before the first clock edge. The checkers'
+own armed flops then held their random values at that edge, and 39 assertions
+fired once on the random state, the first of them the alloc checker's commit
+done without a job done. Every error was at 1 ns (``[1000]`` in the log),
+which had been read as the thousandth error. The design's flops with an
+asynchronous reset clear at that edge, and no assertion fired after it. The
+checkers now also stay off while their reset input is low, which changes
+nothing in normal operation, and ``random_init`` passes in both simulators
+(in Verilator with seeds 1 to 5 as well as its listed seed 7). We expect a
+four-state simulator to see the synchronizer output go from X to 0 and reset
+at once, which would explain why the test passed there before.
 
 Limits
 ~~~~~~
 
 * Verilator is a two-state simulator. Top-level tests start from zeros, and
   ``+random_start`` tests from a random state.
-* A test that stops at its thousandth error, as ``random_init`` did in the
-  last run, still adds its data.
+* A test that stops at its thousandth error, crashes or runs past the time
+  limit writes no data, and the check then fails the target.
 * The hole list and the exclusions read the current sources, so a file that
   changes between the build and the check shows the wrong text, and its
   exclusions may match no point.
