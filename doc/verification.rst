@@ -562,8 +562,10 @@ the test plan was hit, apart from the two excluded bins.
 Both totals meet the target. The figures equal those of the previous run, as
 the RTL has not changed, and 108 points were left unhit. The known issues
 failed as listed, except that ``accuracy`` kept the error ratio in 12 of 28
-intra periods under Verilator, against 11 of 28 in the simulator. We have not
-found the cause of that difference.
+intra periods under Verilator, against 11 of 28 in the simulator. The
+testbench draws its stimulus seed with ``$urandom``, whose sequence differs
+between the two simulators, so the same list seed gives other statistics and
+plant noise in each (stimulus seed 2353614223 against 3073207646).
 
 These points were left unhit:
 
