@@ -51,12 +51,12 @@ module mrc_ledger_checker
     input logic        [NUM_STREAMS-1:0][        1:0][FBITS_W-1:0] slot_out_alloc
 );
 
-  logic armed_q;
+  logic armed;
 
   mrc_checker_arm u_arm (
       .clk    (clk),
       .rst_n  (rst_n),
-      .armed_q(armed_q)
+      .armed  (armed)
   );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -155,12 +155,12 @@ module mrc_ledger_checker
 
     // TAKE
     a_take_offered :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_take[port] |-> ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d took an entry that was not offered", port);
 
     a_take_free_entry :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         arb_ledger_take[port] |-> free_tag_in_range[port] && !free_tag_busy[port])
     else
       $error(
@@ -171,7 +171,7 @@ module mrc_ledger_checker
 
     // OFFER
     a_offer_free_entry :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         ledger_arb_free_valid[port] |-> free_tag_in_range[port] && !free_tag_busy[port])
     else
       $error(
@@ -182,20 +182,20 @@ module mrc_ledger_checker
 
     // A free entry must be offered once two cycles have passed without a take.
     a_offer_when_free :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         shadow_free[port] != '0 && !arb_ledger_take[port] ##1 !arb_ledger_take[port]
         |=> ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d has free entries but offers none", port);
 
     a_offer_empty_pool :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         shadow_free[port] == '0 |-> !ledger_arb_free_valid[port])
     else $error("mrc_ledger_checker: port %0d offers an entry from a full pool", port);
 
     // With a_offer_when_free and takes at least ISSUE_INTERVAL apart, this
     // means no request ever waits for an entry.
     a_pool_never_dry :
-    assert property (@(posedge clk) disable iff (!armed_q) shadow_free[port] != '0)
+    assert property (@(posedge clk) disable iff (!armed) shadow_free[port] != '0)
     else $error("mrc_ledger_checker: port %0d has no free entry", port);
 
     // AGE
@@ -212,7 +212,7 @@ module mrc_ledger_checker
     end
 
     a_entry_within_life :
-    assert property (@(posedge clk) disable iff (!armed_q) !too_old)
+    assert property (@(posedge clk) disable iff (!armed) !too_old)
     else
       $error(
           "mrc_ledger_checker: port %0d holds a live entry %0d or more age groups old",
@@ -222,7 +222,7 @@ module mrc_ledger_checker
 
     // RETIRE
     a_retire_live_entry :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         match_hit_s2[port] |-> retire_live[port] && !retire_owed[port])
     else
       $error(
@@ -235,7 +235,7 @@ module mrc_ledger_checker
 
   // WRITEBACK
   a_writeback_owed_entry :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ledger_wb_valid |-> wb_in_range && wb_owed)
   else
     $error(
@@ -247,7 +247,7 @@ module mrc_ledger_checker
   // The total at issue covers a writeback of the issued stream only up to the
   // cycle before the issue.
   a_issue_after_writeback :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       arb_blk_issue_valid && blk_ledger_wb_valid && !blk_ledger_wb.kill
       |-> blk_ledger_wb.stream != arb_blk_issue.req.stream)
   else
@@ -318,14 +318,14 @@ module mrc_ledger_checker
     end
 
     a_one_port_per_stream :
-    assert property (@(posedge clk) disable iff (!armed_q) $onehot0(count_ports))
+    assert property (@(posedge clk) disable iff (!armed) $onehot0(count_ports))
     else
       $error(
           "mrc_ledger_checker: stream %0d counts feedback of ports %b together", stream, count_ports
       );
 
     a_inflight_balance :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         balance_armed_q |-> inflight == outstanding_alloc)
     else
       $error(
@@ -336,7 +336,7 @@ module mrc_ledger_checker
       );
 
     a_correction_balance :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         slot_committed[stream][current] - stream_sample[stream].correction == current_fed_alloc)
     else
       $error(
@@ -349,7 +349,7 @@ module mrc_ledger_checker
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_slot
       a_idle_slot_owes_nothing :
-      assert property (@(posedge clk) disable iff (!armed_q)
+      assert property (@(posedge clk) disable iff (!armed)
           slot_outstanding[stream][slot] == '0 |-> slot_out_alloc[stream][slot] == '0)
       else
         $error(
@@ -475,7 +475,7 @@ module mrc_ledger_checker
     end
 
     a_reuse_advances :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         ledger_arb_free_valid[port] && offer_in_range
         |-> ledger_arb_free_tag[port].reuse == reference_reuse_q[port][offer_entry] + 1'b1)
     else
@@ -486,11 +486,11 @@ module mrc_ledger_checker
       );
 
     a_live_kept :
-    assert property (@(posedge clk) disable iff (!armed_q) design_live == reference_live_q[port])
+    assert property (@(posedge clk) disable iff (!armed) design_live == reference_live_q[port])
     else $error("mrc_ledger_checker: port %0d live entries differ from the reference", port);
 
     a_retire_exact :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         match_hit_s2[port] == retire_expected[port])
     else
       $error(
@@ -666,7 +666,7 @@ module mrc_ledger_checker
   end
 
   a_one_flush_per_cycle :
-  assert property (@(posedge clk) disable iff (!armed_q) $onehot0(flush_now))
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(flush_now))
   else $error("mrc_ledger_checker: streams %b flush in one cycle", flush_now);
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stale
@@ -714,7 +714,7 @@ module mrc_ledger_checker
     end
 
     a_stale_never_counts :
-    assert property (@(posedge clk) disable iff (!armed_q) count_s2[port] |-> !fb_stale_q2)
+    assert property (@(posedge clk) disable iff (!armed) count_s2[port] |-> !fb_stale_q2)
     else
       $error(
           "mrc_ledger_checker: port %0d counted feedback of stale entry %0d",
@@ -723,7 +723,7 @@ module mrc_ledger_checker
       );
 
     a_stale_exact :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         match_hit_s2[port] |-> match_stale_s2[port] == fb_stale_q2)
     else
       $error(
@@ -748,7 +748,7 @@ module mrc_ledger_checker
     end
 
     a_flushed_stream_stale :
-    assert property (@(posedge clk) disable iff (!armed_q) !flushed_fresh)
+    assert property (@(posedge clk) disable iff (!armed) !flushed_fresh)
     else $error("mrc_ledger_checker: port %0d holds a fresh entry of a flushed stream", port);
   end
 
@@ -761,7 +761,7 @@ module mrc_ledger_checker
         timeout_rise[stream] == '0 && !timeout_rise_q[stream];
 
     a_inflight_reference :
-    assert property (@(posedge clk) disable iff (!armed_q)
+    assert property (@(posedge clk) disable iff (!armed)
         check |-> design_inflight == expected_before_q[stream])
     else
       $error(
