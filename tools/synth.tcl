@@ -1,6 +1,7 @@
 # ARGUMENTS
-# Words are key=value. lib, dont_use and parameter may repeat.
-set option [dict create full 1 threads 1]
+# Words are key=value. lib, dont_use and parameter may repeat, and stages is
+# optional.
+set option [dict create full 1 threads 1 slack_fails 1]
 set libs {}
 set dont_use {}
 set parameters {}
@@ -67,7 +68,12 @@ read_sdc [dict get $option sdc]
 # estimate on this design, so at the full period it built 32-bit sums as
 # ripple chains that the report then showed missing the clock.
 set_layout_estimate -figures {aim 0.9}
-synthesize
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+if {[dict exists $option stages]} {
+  synthesize -stages [dict get $option stages]
+} else {
+  synthesize
+}
 
 # REPORTS
 # Timing is reported at the period of the SDC, also where synthesis relaxed it.
@@ -97,7 +103,10 @@ puts $summary_file $summary
 close $summary_file
 puts $summary
 
+# A layout signs off its own timing, so it takes the netlist either way.
 if {$slack < 0} {
   puts "synth.tcl: setup fails, see $out/failing_paths.rpt"
-  exit 1
+  if {[dict get $option slack_fails]} {
+    exit 1
+  }
 }

@@ -34,3 +34,32 @@ synth_run = gatesyn tools/synth.tcl top=$(2) files=$(1) out=$(3) sdc=$(SDC) \
   $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),lib=$(lib)) \
   $(foreach cell,$(DONT_USE),'dont_use=$(cell)') \
   $(foreach parameter,$(SYNTH_PARAMS),'parameter=$(parameter)')
+
+# LAYOUT
+# The stock OpenROAD-flow-scripts flow with laypnr in place of openroad for
+# every step. The netlist comes from synth.tcl, so the flow's own synthesis
+# step only copies it.
+ROUTER := $(shell command -v laypnr)
+
+# $(call layout_run,CONFIG,UNIT,NETLIST,WORK_DIR)
+layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) SYNTH_NETLIST_FILES=$(abspath $(3)) \
+  WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(NUM_CORES) finish
+
+# EQUIVALENCE
+# $(call equiv_run,UNIT,PARAMETERS,NETLIST,STAGES,DIR) proves the netlist equal
+# to the RTL of rtl/mrc.f at those parameters.
+EQUIV_WALL ?= 3600
+
+equiv_run = tools/equiv.sh $(1) $(3) $(4) $(5) $(RTL_LIST) $(EQUIV_WALL) \
+  "$(SLOW_LIBS) $(MACRO_LIBS)" "$(2)"
+
+# GATE-LEVEL SIMULATION
+# The kit's cell models without their specify blocks, so the netlist runs
+# with zero delay from the unknown state it powers up in.
+GATE_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+# $(call sim_gates,FILE_LIST,TOP,C_SOURCES,PLUSARGS)
+sim_gates = poppy sim --timescale 1ns/1ps --stop-after-errors 20 -nospecify -DMRC_GATES \
+  -f $(1) $(GATE_CELL_MODELS) $(3) --top $(2) $(4)
