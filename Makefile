@@ -170,6 +170,43 @@ synth:
 	$(call synth_run,$(RTL_LIST),$(UNIT),$(BUILD_DIR)/synth/$(UNIT)) 2>&1 \
 	  | tee $(BUILD_DIR)/synth/$(UNIT)/synth.log; exit $${PIPESTATUS[0]}
 
+# LAYOUT
+# The design is past the size of one layout, so each unit is laid out alone from
+# syn/config.mk and syn/constraints.sdc, three at a reduced size and the fit
+# engine as its parts. Every unit is synthesized, laid out and proved equal to
+# its RTL, and syn/check_layout.py then reads the reports of all of them.
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/config.mk
+PNR_UNITS := mrc_blk mrc_ctx mrc_ledger mrc_regs mrc_arb mrc_alloc mrc_fit_queue \
+  mrc_fit_average mrc_fit_terms mrc_fit_zpass mrc_fit_sigma_pass mrc_fit_predict mrc_fit_ratio
+PNR_PARAMS_mrc_arb := NUM_STREAMS=16
+PNR_PARAMS_mrc_ledger := NUM_PORTS=2 NUM_STREAMS=4
+NUM_CORES ?= 4
+pnr_targets := $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: pnr $(pnr_targets) pnr-check
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(pnr_targets) || status=$$?; \
+	$(MAKE) --no-print-directory pnr-check || status=$$?; \
+	exit $$status
+
+$(pnr_targets): pnr-%:
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*/synth
+	$(call synth_run,$(RTL_LIST),$*,$(PNR_DIR)/$*/synth) stages=$(PNR_DIR)/$*/synth/stages \
+	  slack_fails=0 $(foreach parameter,$(PNR_PARAMS_$*),'parameter=$(parameter)') \
+	  > $(PNR_DIR)/$*/synth/synth.log 2>&1
+	$(call layout_run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*/flow) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1
+	$(call equiv_run,$*,$(PNR_PARAMS_$*),$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,\
+	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) > $(PNR_DIR)/$*/equiv.log 2>&1; \
+	  status=$$?; echo $$status > $(PNR_DIR)/$*/equiv.status; exit $$status
+
+pnr-check:
+	python3 syn/check_layout.py --flow-dir $(PNR_DIR) $(PNR_UNITS)
+
 # MUTATION
 # Each row of the table is applied to its own copy under build/mutants/.
 MUTANT_JOBS ?= 2

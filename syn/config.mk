@@ -1,0 +1,28 @@
+# The Makefile gives DESIGN_NAME and SYNTH_NETLIST_FILES for each unit, so one
+# config serves every layout.
+export PLATFORM = asap7
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG)))/constraints.sdc
+
+# MACROS
+# Each fakeram and fakeregfile has one Liberty file, which both corners read.
+MACRO_NAMES = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# RESET TIMING
+export PRE_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/signoff_report.tcl
