@@ -60,6 +60,8 @@ equiv_run = tools/equiv.sh $(1) $(3) $(4) $(5) $(RTL_LIST) $(EQUIV_WALL) \
 GATE_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
-# $(call sim_gates,FILE_LIST,TOP,C_SOURCES,PLUSARGS)
-sim_gates = poppy sim --timescale 1ns/1ps --stop-after-errors 20 -nospecify -DMRC_GATES \
-  -f $(1) $(GATE_CELL_MODELS) $(3) --top $(2) $(4)
+# $(call sim_gates,FILE_LIST,TOP,SOURCES) gives the template that dv/run_tests.py
+# fills in. SOURCES holds the netlist and any C sources.
+sim_gates = poppy sim --timescale 1ns/1ps --stop-after-errors 20 --threads 2 -nospecify \
+  -DMRC_GATES -f $(1) $(GATE_CELL_MODELS) $(3) --top $(2) --seed {seed} +seed={seed} \
+  +test={test} {plusargs}
