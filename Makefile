@@ -47,7 +47,8 @@ MODEL_CFLAGS := -O2 -fPIC
 include tools/tools.mk
 
 .PHONY: help lint lint-verilator lint-slang test test-unit test-top test-verilator \
-  test-verilator-unit test-verilator-top coverage elab synth mutants formal formal-arb formal-ledger clean
+  test-verilator-unit test-verilator-top coverage elab synth gates mutants formal formal-arb \
+  formal-ledger clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
@@ -206,6 +207,31 @@ $(pnr_targets): pnr-%:
 
 pnr-check:
 	python3 syn/check_layout.py --flow-dir $(PNR_DIR) $(PNR_UNITS)
+
+# GATE-LEVEL SIMULATION
+# The netlist of make synth runs the smoke test against the model, and a small
+# testbench resets it from an unknown state. Unit checkers bind to RTL modules
+# that a flat netlist lacks, so only the checker on the ports of mrc_top runs.
+GATE_DIR := $(BUILD_DIR)/gates
+GATE_NETLIST := $(BUILD_DIR)/synth/$(TOP)/$(TOP).v
+GATE_TIMEOUT ?= 7200
+
+.PHONY: gates gates-reset gates-smoke
+
+gates: gates-reset gates-smoke
+
+$(GATE_NETLIST): $(shell cat $(RTL_LIST)) $(SDC)
+	$(MAKE) --no-print-directory synth UNIT=$(TOP)
+
+gates-reset: $(GATE_NETLIST)
+	$(RUN_TESTS) --suite gates-reset --list dv/gates/reset_list --logs $(GATE_DIR)/reset \
+	  --timeout $(GATE_TIMEOUT) \
+	  --run "$(call sim_gates,dv/gates/reset_x.f,mrc_reset_x_tb,$(GATE_NETLIST))"
+
+gates-smoke: $(GATE_NETLIST) $(MODEL_LIST)
+	$(RUN_TESTS) --suite gates-smoke --list dv/gates/smoke_list --logs $(GATE_DIR)/smoke \
+	  --timeout $(GATE_TIMEOUT) \
+	  --run "$(call sim_gates,dv/gates/gates.f,$(TB_TOP),$(GATE_NETLIST) $(model_sources))"
 
 # MUTATION
 # Each row of the table is applied to its own copy under build/mutants/.

@@ -208,9 +208,13 @@ module mrc_top_checker
 
 endmodule
 
+`ifdef MRC_GATES
+bind mrc_top mrc_top_checker u_top_checker (.*);
+`else
 bind mrc_top mrc_top_checker #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_STREAMS(NUM_STREAMS)
 ) u_top_checker (
     .*
 );
+`endif

@@ -52,10 +52,15 @@ module tb;
 
   logic mrc_host_irq;
 
+  // A synthesized netlist has no parameters and is built at the package sizes.
+`ifdef MRC_GATES
+  mrc_top u_dut (
+`else
   mrc_top #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_STREAMS(NUM_STREAMS)
   ) u_dut (
+`endif
       .clk               (clk),
       .rst_n             (rst_n),
       .apb_psel          (apb_psel),

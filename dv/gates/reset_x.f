@@ -1,0 +1,3 @@
+rtl/mrc_pkg.sv
+-f dv/macros.f
+dv/gates/mrc_reset_x_tb.sv
