@@ -61,6 +61,10 @@ help:
 	@echo "make synth           synthesis of $(TOP) at the ASAP7 slow corner"
 	@echo "make synth UNIT=m    synthesis of one module alone, with the same SDC"
 	@echo "                     (SYNTH_PARAMS='NAME=VALUE ...' sets its parameters)"
+	@echo "make pnr             each unit synthesized, placed and routed at both corners,"
+	@echo "                     and its routed netlist proved equal to its RTL"
+	@echo "make gates           the netlist of make synth in the simulator: smoke and"
+	@echo "                     full_load, and a reset from an unknown state"
 	@echo "make mutants         every fault of dv/mutants/mutants.tsv on a copy of the RTL"
 	@echo "make formal          bounded proofs of the arbiter and ledger at two ports and"
 	@echo "                     four streams (dv/formal/README.rst)"
@@ -209,16 +213,16 @@ pnr-check:
 	python3 syn/check_layout.py --flow-dir $(PNR_DIR) $(PNR_UNITS)
 
 # GATE-LEVEL SIMULATION
-# The netlist of make synth runs the smoke test against the model, and a small
-# testbench resets it from an unknown state. Unit checkers bind to RTL modules
+# The netlist of make synth runs the smoke and full-load tests against the model,
+# and a small testbench resets it from an unknown state. Unit checkers bind to RTL modules
 # that a flat netlist lacks, so only the checker on the ports of mrc_top runs.
 GATE_DIR := $(BUILD_DIR)/gates
 GATE_NETLIST := $(BUILD_DIR)/synth/$(TOP)/$(TOP).v
 GATE_TIMEOUT ?= 7200
 
-.PHONY: gates gates-reset gates-smoke
+.PHONY: gates gates-reset gates-test
 
-gates: gates-reset gates-smoke
+gates: gates-reset gates-test
 
 $(GATE_NETLIST): $(shell cat $(RTL_LIST)) $(SDC)
 	$(MAKE) --no-print-directory synth UNIT=$(TOP)
@@ -228,8 +232,8 @@ gates-reset: $(GATE_NETLIST)
 	  --timeout $(GATE_TIMEOUT) \
 	  --run "$(call sim_gates,dv/gates/reset_x.f,mrc_reset_x_tb,$(GATE_NETLIST))"
 
-gates-smoke: $(GATE_NETLIST) $(MODEL_LIST)
-	$(RUN_TESTS) --suite gates-smoke --list dv/gates/smoke_list --logs $(GATE_DIR)/smoke \
+gates-test: $(GATE_NETLIST) $(MODEL_LIST)
+	$(RUN_TESTS) --suite gates-test --list dv/gates/list --logs $(GATE_DIR)/test \
 	  --timeout $(GATE_TIMEOUT) \
 	  --run "$(call sim_gates,dv/gates/gates.f,$(TB_TOP),$(GATE_NETLIST) $(model_sources))"
 
