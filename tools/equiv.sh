@@ -17,6 +17,14 @@ for parameter in "${parameters[@]}"; do ref_options+=(-G "$parameter"); done
 gatesyn ref --top "$unit" "${ref_options[@]}" --findings "$dir/in/findings.txt" \
   -o "$dir/in/ref.v" -f "$file_list"
 
+# Where the reference holds an x (a read past the end of an array, say), an x
+# must be free to take the value the netlist chose, or no proof can pass.
+# golden_x: dont_care allows that, and eqcheck names it in the verdict.
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$dir/in/findings.txt"; then
+  golden_x=dont_care
+fi
+
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat > "$dir/job.yaml" <<JOB
 input_paths:
@@ -26,7 +34,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
