@@ -54,6 +54,14 @@ def read_drc(path, drc_errors):
         raise ReportError(f"{path} lists violations, but the route counts none")
 
 
+def route_drc(flow_dir, unit):
+    path = Path(flow_dir) / unit / "flow" / "logs" / "asap7" / unit / "base" / "5_2_route.json"
+    try:
+        return int(read_json(path).get("detailedroute__route__drc_errors", 0))
+    except (ReportError, ValueError):
+        return 0
+
+
 def check_unit(flow_dir, unit):
     base = Path(flow_dir) / unit
     reports = base / "flow" / "reports" / "asap7" / unit / "base"
@@ -113,6 +121,9 @@ def main():
         except (ReportError, ValueError) as error:
             rows.append([unit] + ["-"] * (len(header) - 2) + ["ERROR"])
             failed.append(f"{unit}: {error}")
+            drc_errors = route_drc(args.flow_dir, unit)
+            if drc_errors:
+                failed.append(f"{unit}: the route left {drc_errors} DRC violations")
             continue
         rows.append(row)
         failed += [f"{unit}: {failure}" for failure in failures]
