@@ -41,21 +41,10 @@ synth_run = gatesyn tools/synth.tcl top=$(2) files=$(1) out=$(3) sdc=$(SDC) \
 # step only copies it.
 ROUTER := $(shell command -v laypnr)
 
-# laypnr's macro placer narrows a halo where it judges that wires can cross the
-# macro. Between fakeregfile macros, whose pins fill one edge on M4, that left
-# channels of 2.4 um and some 300 routing violations in each, so the halo of
-# the config is kept whole on every side and free of cells. The placer's
-# arguments are given in full, so they repeat the halo and density of the
-# config, which the flow's make expands.
-LAYOUT_MACRO_ARGS := -halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
-  -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -use_full_halo -keep_halos \
-  -target_util $$(PLACE_DENSITY)
-
 # $(call layout_run,CONFIG,UNIT,NETLIST,WORK_DIR)
 layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) SYNTH_NETLIST_FILES=$(abspath $(3)) \
-  WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(NUM_CORES) \
-  RTLMP_ARGS='$(LAYOUT_MACRO_ARGS)' finish
+  WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(NUM_CORES) finish
 
 # EQUIVALENCE
 # $(call equiv_run,UNIT,PARAMETERS,NETLIST,STAGES,DIR) proves the netlist equal
