@@ -177,8 +177,8 @@ synth:
 
 # LAYOUT
 # The design is past the size of one layout, so each unit is laid out alone from
-# syn/config.mk and syn/constraints.sdc, three at a reduced size and the fit
-# engine as its parts. Every unit is synthesized, laid out and proved equal to
+# syn/config.mk and syn/constraints.sdc, two of them at a reduced size and
+# mrc_fit as its parts. Every unit is synthesized, laid out and proved equal to
 # its RTL, and syn/check_layout.py then reads the reports of all of them.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/config.mk
