@@ -47,8 +47,9 @@ MODEL_CFLAGS := -O2 -fPIC
 
 include tools/tools.mk
 
-.PHONY: help lint lint-verilator lint-slang test test-model test-unit test-bench test-top test-verilator \
-  test-verilator-unit test-verilator-top coverage elab synth mutants formal formal-arb formal-ledger clean
+.PHONY: help lint lint-verilator lint-slang test test-model test-unit test-bench test-top \
+  test-verilator test-verilator-unit test-verilator-top coverage elab synth gates mutants formal \
+  formal-arb formal-ledger clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
@@ -62,6 +63,10 @@ help:
 	@echo "make synth           synthesis of $(TOP) at the ASAP7 slow corner"
 	@echo "make synth UNIT=m    synthesis of one module alone, with the same SDC"
 	@echo "                     (SYNTH_PARAMS='NAME=VALUE ...' sets its parameters)"
+	@echo "make pnr             each unit synthesized, placed and routed at both corners,"
+	@echo "                     and its routed netlist proved equal to its RTL"
+	@echo "make gates           the netlist of make synth in the simulator: smoke and"
+	@echo "                     full_load, and a reset from an unknown state"
 	@echo "make mutants         every fault of dv/mutants/mutants.tsv on a copy of the RTL"
 	@echo "make formal          bounded proofs of the arbiter and ledger at two ports and"
 	@echo "                     four streams (dv/formal/README.rst)"
@@ -191,6 +196,68 @@ synth:
 	mkdir -p $(BUILD_DIR)/synth/$(UNIT)
 	$(call synth_run,$(RTL_LIST),$(UNIT),$(BUILD_DIR)/synth/$(UNIT)) 2>&1 \
 	  | tee $(BUILD_DIR)/synth/$(UNIT)/synth.log; exit $${PIPESTATUS[0]}
+
+# LAYOUT
+# The design is past the size of one layout, so each unit is laid out alone from
+# syn/config.mk and syn/constraints.sdc, two of them at a reduced size and
+# mrc_fit as its parts. Every unit is synthesized, laid out and proved equal to
+# its RTL, and syn/check_layout.py then reads the reports of all of them.
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/config.mk
+PNR_UNITS := mrc_blk mrc_ctx mrc_ledger mrc_regs mrc_arb mrc_alloc mrc_fit_queue \
+  mrc_fit_average mrc_fit_terms mrc_fit_zpass mrc_fit_sigma_pass mrc_fit_predict mrc_fit_ratio
+PNR_PARAMS_mrc_arb := NUM_STREAMS=16
+PNR_PARAMS_mrc_ledger := NUM_PORTS=2 NUM_STREAMS=4
+NUM_CORES ?= 4
+pnr_targets := $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: pnr $(pnr_targets) pnr-check
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(pnr_targets) || status=$$?; \
+	$(MAKE) --no-print-directory pnr-check || status=$$?; \
+	exit $$status
+
+$(pnr_targets): pnr-%:
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*/synth
+	$(call synth_run,$(RTL_LIST),$*,$(PNR_DIR)/$*/synth) stages=$(PNR_DIR)/$*/synth/stages \
+	  slack_fails=0 $(foreach parameter,$(PNR_PARAMS_$*),'parameter=$(parameter)') \
+	  > $(PNR_DIR)/$*/synth/synth.log 2>&1
+	$(call layout_run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*/flow) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1
+	$(call equiv_run,$*,$(PNR_PARAMS_$*),$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,\
+	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) > $(PNR_DIR)/$*/equiv.log 2>&1; \
+	  status=$$?; echo $$status > $(PNR_DIR)/$*/equiv.status; exit $$status
+
+pnr-check:
+	python3 syn/check_layout.py --flow-dir $(PNR_DIR) $(PNR_UNITS)
+
+# GATE-LEVEL SIMULATION
+# The netlist of make synth runs the smoke and full-load tests against the model,
+# and a small testbench resets it from an unknown state. Unit checkers bind to RTL modules
+# that a flat netlist lacks, so only the checker on the ports of mrc_top runs.
+GATE_DIR := $(BUILD_DIR)/gates
+GATE_NETLIST := $(BUILD_DIR)/synth/$(TOP)/$(TOP).v
+GATE_TIMEOUT ?= 7200
+
+.PHONY: gates gates-reset gates-test
+
+gates: gates-reset gates-test
+
+$(GATE_NETLIST): $(shell cat $(RTL_LIST)) $(SDC)
+	$(MAKE) --no-print-directory synth UNIT=$(TOP)
+
+gates-reset: $(GATE_NETLIST)
+	$(RUN_TESTS) --suite gates-reset --list dv/gates/reset_list --logs $(GATE_DIR)/reset \
+	  --timeout $(GATE_TIMEOUT) \
+	  --run "$(call sim_gates,dv/gates/reset_x.f,mrc_reset_x_tb,$(GATE_NETLIST))"
+
+gates-test: $(GATE_NETLIST) $(MODEL_LIST)
+	$(RUN_TESTS) --suite gates-test --list dv/gates/list --logs $(GATE_DIR)/test \
+	  --timeout $(GATE_TIMEOUT) \
+	  --run "$(call sim_gates,dv/gates/gates.f,$(TB_TOP),$(GATE_NETLIST) $(model_sources))"
 
 # MUTATION
 # Each row of the table is applied to its own copy under build/mutants/.
