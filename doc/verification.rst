@@ -571,10 +571,12 @@ specification says how the status can arise.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` built the tree of the commit that added it to
-CI and ran the 40 tests of the list with JOBS=3. It passed. Every test reached
-its end, every test outside the known issues passed, and every cover point of
-the test plan was hit, apart from the two excluded bins.
+The last run of ``make coverage`` built the tree with the entry aging, the
+model offset and the split units, and ran the 44 tests of the list with
+JOBS=3 in 27 minutes, on this machine under a load average of 10 to 50 from
+other runs. It passed. Every test reached its end, every test outside the
+known issues passed, and every cover point of the test plan was hit, apart
+from the two excluded bins. The build took 393 s and ``accuracy`` alone 809 s.
 
 .. list-table::
    :header-rows: 1
@@ -583,43 +585,40 @@ the test plan was hit, apart from the two excluded bins.
      - line
      - branch
    * - ``mrc_regs``
-     - 99.4% (158/159)
-     - 100.0% (119/119)
+     - 99.4% (165/166)
+     - 100.0% (117/117)
    * - ``mrc_arb``
-     - 98.6% (68/69)
-     - 100.0% (100/100)
+     - 98.6% (70/71)
+     - 100.0% (104/104)
    * - ``mrc_blk``
-     - 100.0% (319/319)
-     - 98.7% (148/150)
+     - 99.7% (312/313)
+     - 98.6% (142/144)
    * - ``mrc_ledger``
-     - 100.0% (71/71)
-     - 99.1% (105/106)
+     - 100.0% (77/77)
+     - 99.1% (115/116)
    * - ``mrc_ctx``
      - 100.0% (33/33)
      - 100.0% (24/24)
    * - ``mrc_fit``
-     - 94.7% (269/284)
-     - 96.1% (442/460)
+     - 95.0% (288/303)
+     - 96.4% (478/496)
    * - ``mrc_alloc``
-     - 97.0% (224/231)
-     - 97.6% (246/252)
+     - 97.1% (236/243)
+     - 97.0% (260/268)
    * - shared
-     - 91.3% (598/655)
+     - 99.4% (651/655)
      - 100.0% (74/74)
    * - top
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - total
-     - 95.6% (1741/1822)
-     - 97.9% (1260/1287)
+     - 98.4% (1833/1862)
+     - 97.8% (1316/1345)
 
-Both totals meet the target. The figures equal those of the previous run, as
-the RTL has not changed, and 108 points were left unhit. The known issues
-failed as listed, except that ``accuracy`` kept the error ratio in 12 of 28
-intra periods under Verilator, against 11 of 28 in the simulator. The
-testbench draws its stimulus seed with ``$urandom``, whose sequence differs
-between the two simulators, so the same list seed gives other statistics and
-plant noise in each (stimulus seed 2353614223 against 3073207646).
+Both totals meet the target. The known issues failed as listed. The testbench
+draws its stimulus seed with ``$urandom``, whose sequence differs between the
+two simulators, so the same list seed gives other statistics and plant noise
+in each, and figures such as those of ``accuracy`` differ between them.
 
 These points were left unhit:
 
