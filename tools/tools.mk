@@ -4,6 +4,9 @@
 # Poppy keeps its compiled image in the cache folder, so each suite compiles
 # once and every later run of the same sources starts from that image.
 SIM_CACHE := $(BUILD_DIR)/sim/cache
+# Poppy can also leave a .poppy-<hash>.d folder in the folder it runs in. Copies
+# of the sources leave these out.
+SIM_SCRATCH := .poppy-*
 SIM_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE) --stop-after-errors 20
 
 # $(call sim_build,FILE_LIST,TOP,C_SOURCES)
