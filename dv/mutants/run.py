@@ -52,21 +52,21 @@ def locate(row):
     raise RowError(f"old text is on {len(matches)} lines of {row['file']}")
 
 
-def copy_sources(work):
+def copy_sources(work, ignore):
     """Copy what the testbenches compile: the RTL, dv/ and the software header."""
     for folder in SOURCE_FOLDERS:
         if (ROOT / folder).exists():
             shutil.copytree(ROOT / folder, work / folder,
-                            ignore=shutil.ignore_patterns("__pycache__", ".poppy-*"))
+                            ignore=shutil.ignore_patterns("__pycache__", *ignore))
 
 
-def prepare(row, work):
+def prepare(row, work, ignore):
     """Copy the sources into the mutant's folder and patch the copy."""
     lines, index = locate(row)
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    copy_sources(work)
+    copy_sources(work, ignore)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     ending = "\n" if lines[index].endswith("\n") else ""
     lines[index] = indent + row["new"] + ending
@@ -201,6 +201,8 @@ def main():
                         help="a testbench: build command and run template")
     parser.add_argument("--plusarg-option", action="append", default=[],
                         metavar="PLUSARG=OPTIONS")
+    parser.add_argument("--ignore", action="append", default=[], metavar="PATTERN",
+                        help="file or folder names left out of every copy")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per simulation")
     parser.add_argument("--only", nargs="*", help="row ids to run")
@@ -231,7 +233,7 @@ def main():
     if baseline.exists():
         shutil.rmtree(baseline)
     baseline.mkdir(parents=True)
-    copy_sources(baseline)
+    copy_sources(baseline, args.ignore)
 
     failed = 0
     needed = sorted(set(plans.values()), key=str)
@@ -253,7 +255,7 @@ def main():
             return row, "not run", problems[row["id"]], 0.0
         work = ROOT / args.work / row["id"]
         try:
-            prepare(row, work)
+            prepare(row, work, args.ignore)
         except RowError as error:
             return row, "line gone", str(error), 0.0
         suite, test, seed, plusargs = plans[row["id"]]
