@@ -178,11 +178,13 @@ mutant_suite = --suite $(1) "$(call sim_build,$(2),$(3),$(4))" "$(call sim_run,$
 
 mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(foreach pattern,$(SIM_SCRATCH),--ignore '$(pattern)') \
 	  --plusarg-option "+random_start=$(SIM_RANDOM_START)" \
 	  $(call mutant_suite,top,$(TB_LIST),$(TB_TOP),$(model_sources)) \
 	  $(call mutant_suite,blk,dv/unit/blk/blk.f,mrc_blk_tb,) \
 	  $(call mutant_suite,sqrt,dv/unit/sqrt/sqrt.f,mrc_sqrt_tb,) \
-	  $(call mutant_suite,div,dv/unit/div/div.f,mrc_div_tb,)
+	  $(call mutant_suite,div,dv/unit/div/div.f,mrc_div_tb,) \
+	  $(call mutant_suite,fit,dv/unit/fit/fit.f,mrc_fit_tb,)
 
 # FORMAL
 # SymbiYosys resolves the files of a proof from the working directory, so
