@@ -12,7 +12,8 @@ HERE = pathlib.Path(__file__).resolve().parent
 TABLE = HERE / "mutants.tsv"
 OPERATORS = HERE / "operators.tsv"
 
-# Files of the units in this draw. mrc_fit and mrc_alloc join a later draw.
+# Files of each unit. mrc_div_iter is shared by the fit and the allocator and
+# is counted with the fit, which used it first.
 UNIT_FILES = [
     ("mrc_arb", "rtl/mrc_arb.sv"),
     ("mrc_blk", "rtl/mrc_blk.sv"),
@@ -25,12 +26,32 @@ UNIT_FILES = [
     ("mrc_ctx", "rtl/mrc_ctx.sv"),
     ("mrc_regs", "rtl/mrc_regs.sv"),
     ("mrc_regs", "rtl/mrc_stream_ctl.sv"),
+    ("mrc_fit", "rtl/mrc_fit.sv"),
+    ("mrc_fit", "rtl/mrc_fit_queue.sv"),
+    ("mrc_fit", "rtl/mrc_fit_buffer.sv"),
+    ("mrc_fit", "rtl/mrc_fit_engine.sv"),
+    ("mrc_fit", "rtl/mrc_fit_terms.sv"),
+    ("mrc_fit", "rtl/mrc_fit_zpass.sv"),
+    ("mrc_fit", "rtl/mrc_fit_sigma_pass.sv"),
+    ("mrc_fit", "rtl/mrc_fit_average.sv"),
+    ("mrc_fit", "rtl/mrc_fit_ratio.sv"),
+    ("mrc_fit", "rtl/mrc_fit_predict.sv"),
+    ("mrc_fit", "rtl/mrc_div_iter.sv"),
+    ("mrc_alloc", "rtl/mrc_alloc.sv"),
+    ("mrc_alloc", "rtl/mrc_alloc_commit.sv"),
+    ("mrc_alloc", "rtl/mrc_alloc_initqp.sv"),
+    ("mrc_alloc", "rtl/mrc_alloc_budget.sv"),
+    ("mrc_alloc", "rtl/mrc_alloc_split.sv"),
+    ("mrc_alloc", "rtl/mrc_alloc_qp.sv"),
 ]
 
-# Each draw has its own seed text. A later draw adds a line here and is run
-# with --draw, and rows already in the table are never drawn again.
+# Each draw has its own seed text and units. A later draw adds a line here and
+# is run with --draw, and rows already in the table are never drawn again.
 DRAWS = {
-    1: {"seed": "minnow-rc mutation draw 1", "control": 15, "data": 15},
+    1: {"seed": "minnow-rc mutation draw 1", "control": 15, "data": 15,
+        "units": ["mrc_arb", "mrc_blk", "mrc_ledger", "mrc_ctx", "mrc_regs"]},
+    2: {"seed": "minnow-rc mutation draw 2", "control": 17, "data": 17,
+        "units": ["mrc_fit", "mrc_alloc"]},
 }
 
 COLUMNS = ["id", "draw", "unit", "file", "line", "class", "operator", "test",
@@ -476,21 +497,21 @@ def main():
         print(f"draw {args.draw} is already in {TABLE.name}", file=sys.stderr)
         return 1
     taken = {(row["file"], row["old"]) for row in rows}
+    files = [name for unit, name in UNIT_FILES if unit in draw["units"]]
 
     work = ROOT / "build" / "mutants" / "draw"
     work.mkdir(parents=True, exist_ok=True)
 
     # Strata of (file, class), each with its quota of the draw
     strata = {}
-    for name, (unit, lines) in analysed.items():
-        for line in lines:
+    for name in files:
+        for line in analysed[name][1]:
             if line.logic:
                 kind = "control" if line.control else "data"
                 strata.setdefault((name, kind), []).append(line)
     picked = []
     for kind in ("control", "data"):
-        counts = {name: len(strata.get((name, kind), [])) for name, _ in
-                  ((n, u) for u, n in UNIT_FILES)}
+        counts = {name: len(strata.get((name, kind), [])) for name in files}
         counts = {name: count for name, count in counts.items() if count}
         for name, quota in quotas(counts, draw[kind]).items():
             seed = f"{draw['seed']}/{name}/{kind}"
