@@ -172,12 +172,15 @@ synth:
 
 # MUTATION
 # Each row of the table is applied to its own copy under build/mutants/.
+# MUTANT_ROWS='M31 M32' runs only those rows.
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 600
+MUTANT_ROWS ?=
 mutant_suite = --suite $(1) "$(call sim_build,$(2),$(3),$(4))" "$(call sim_run,$(2),$(3),$(4))"
 
 mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(MUTANT_ROWS),--only $(MUTANT_ROWS)) \
 	  $(foreach pattern,$(SIM_SCRATCH),--ignore '$(pattern)') \
 	  --plusarg-option "+random_start=$(SIM_RANDOM_START)" \
 	  $(call mutant_suite,top,$(TB_LIST),$(TB_TOP),$(model_sources)) \
