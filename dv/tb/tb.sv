@@ -248,6 +248,7 @@ module tb;
       "levels": test_levels();
       "commit_quiet": test_commit_quiet();
       "commit_load": test_commit_load();
+      "commit_sensitivity": test_commit_sensitivity();
       "accuracy": test_accuracy();
       "timeout_edges": test_timeout_edges();
       "commit_structure": test_commit_structure();

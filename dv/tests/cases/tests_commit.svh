@@ -1,7 +1,8 @@
 // STRUCTURE CHANGE BY COMMIT
 // Limits land at an HGOP start, rate and structure at a later intra-period start:
 // G from 4 to 8, 1 and 16, N from 8 to 12, fewer HGOPs per period and a smaller buffer.
-task automatic commit_structure_run(int s, int commit_frame, int new_gop_log2, int new_hgops);
+task automatic commit_structure_run(int s, int commit_frame, int new_gop_log2, int new_hgops,
+                                    int frames = 22);
   apb_command command;
   int rate;
   reset_block();
@@ -11,7 +12,7 @@ task automatic commit_structure_run(int s, int commit_frame, int new_gop_log2, i
   wait_active(0, 3);
   set_guard(2500);
   rate = default_rate(s, 8);
-  start_traffic(0, 3, 22, FE_FREE);
+  start_traffic(0, 3, frames, FE_FREE);
   while (stream_frame[s] != commit_frame) @(negedge clk);
   apb_write(stream_reg(s, OFFSET_CFG0), (s % NUM_PORTS) | (1 << 2) | (new_gop_log2 << 4) | (12 << 8) |
                                         (40 << 16) | (3 << 24));
@@ -40,4 +41,11 @@ task automatic test_commit_structure();
   commit_structure_run(1, 6, 3, 1);
   commit_structure_run(2, 7, 0, 3);
   commit_structure_run(0, 3, 4, 2);
+endtask
+
+// The commit of frame 1 takes stream 1 from G = 4 to G = 8 at record 8 and clears every
+// seeded[l]. Level 3 first appears there, records 8 to 23 have uniform targets, and the level 3
+// frames from record 24 on are the first whose targets use Javg[3].
+task automatic test_commit_sensitivity();
+  commit_structure_run(1, 1, 3, 1, 34);
 endtask
