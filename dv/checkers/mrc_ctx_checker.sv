@@ -45,7 +45,8 @@ module mrc_ctx_checker
     case (bank)
       BANK_FPARAM, BANK_FSUM: in_range = 32'(addr) < 2 * MAX_STREAMS;
       BANK_BUDGET: in_range = 32'(addr) < 4 * MAX_STREAMS;
-      BANK_LEVEL: in_range = 32'(addr) < MAX_STREAMS * LEVEL_SLOTS;
+      BANK_LEVEL:
+      in_range = 32'(addr) < MAX_STREAMS * LEVEL_SLOTS && 32'(addr[LEVEL_W-1:0]) < NUM_LEVELS;
       BANK_HIST: in_range = 32'(addr) < MAX_STREAMS * NUM_LEVELS * HISTORY_DEPTH;
       BANK_STREAM: in_range = 32'(addr) < MAX_STREAMS;
       default: in_range = 1'b0;
@@ -126,6 +127,8 @@ module mrc_ctx_checker
   end
 
   // CLIENT ADDRESSES
+  // The level words of the padding levels 5 to 7 belong to no level, so no
+  // client reads or writes them. The debug window may.
   a_alloc_range :
   assert property (@(posedge clk) disable iff (!armed_q) alloc_ctx_req_valid |-> in_range(
       alloc_ctx_bank, alloc_ctx_addr
