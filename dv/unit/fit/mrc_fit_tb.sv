@@ -283,6 +283,23 @@ module mrc_fit_tb;
       half = !half;
     end
 
+    // entries with at most one nonzero VOD, which leaves the sigma step one term
+    for (int index = 0; index < 400; index++) begin
+      automatic int count = $urandom_range(16, 2);
+      automatic int lone = $urandom_range(count - 1);
+      entries.delete();
+      for (int i = 0; i < count; i++) begin
+        entry = random_entry();
+        entry.mad = longint'($urandom_range(3));
+        entry.vod = (i == lone) ? longint'($urandom_range(16, 1)) : 0;
+        entry.bits = longint'($urandom_range(2047));
+        entries.push_back(entry);
+      end
+      run_job(entries, $urandom_range(65535, 1), $urandom_range(800) - 100, $urandom_range(
+              40000, 10000), $urandom_range(31), half, $urandom_range(1));
+      half = !half;
+    end
+
     // any field values
     for (int index = 0; index < 300; index++) begin
       automatic int count = $urandom_range(16, 1);
