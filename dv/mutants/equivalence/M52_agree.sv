@@ -3,15 +3,15 @@ module mrc_alloc_m52_agree
 #(
     parameter int unsigned TARGET_W = 32
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input mrc_fparam_t          record,
-    input logic [  FRAME_W-1:0] record_frame_q,
-    input logic [ TARGET_W-1:0] budget_target,
-    input logic [     QP_W-1:0] qp_frame_qp,
-    input mrc_scfg_t            cfg,
-    input logic [  LEVEL_W-1:0] record_level_q,
-    input mrc_level_t           level_word_q
+    input logic                       clk,
+    input logic                       rst_n,
+    input mrc_fparam_t                record,
+    input logic        [ FRAME_W-1:0] record_frame_q,
+    input logic        [TARGET_W-1:0] budget_target,
+    input logic        [    QP_W-1:0] qp_frame_qp,
+    input mrc_scfg_t                  cfg,
+    input logic        [ LEVEL_W-1:0] record_level_q,
+    input mrc_level_t                 level_word_q
 );
 
   logic started_q = 1'b0;
