@@ -159,11 +159,11 @@ def simulate(words, cwd, timeout):
     return (None if expired else code), collector.text()
 
 
-def execute(work, suite, test, seed, plusargs, suites, options, timeout):
+def execute(work, suite, test, seed, plusargs, suites, options, timeout, log=None):
     """Build and run one test in a prepared copy. Returns (outcome, detail, seconds)."""
     build, run = suites[suite]
     start = time.monotonic()
-    log = work / "mutant.log"
+    log = log or work / "mutant.log"
     result = subprocess.run(build, shell=True, cwd=work, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, check=False)
     text = f"$ {build}\n" + result.stdout.decode(errors="replace")
@@ -235,17 +235,28 @@ def main():
     baseline.mkdir(parents=True)
     copy_sources(baseline, args.ignore)
 
+    # The first test of each suite runs alone and fills the simulator's cache
+    # for the others, which then run side by side.
     failed = 0
     needed = sorted(set(plans.values()), key=str)
-    for suite, test, seed, plusargs in needed:
+    first = {}
+    for plan in needed:
+        first.setdefault(plan[0], plan)
+
+    def base(plan):
+        suite, test, seed, plusargs = plan
+        log = baseline / f"{suite}.{test}.log"
         outcome, detail, seconds = execute(baseline, suite, test, seed, plusargs,
-                                           suites, options, args.timeout)
-        (baseline / "mutant.log").rename(baseline / f"{suite}.{test}.log")
+                                           suites, options, args.timeout, log)
         verdict = "PASS" if outcome == "survived" else "FAIL"
         print(f"{verdict:9} baseline {suite}/{test} seed {seed} {seconds:7.1f} s"
-              + ("" if verdict == "PASS" else f"  {outcome}: {detail}"))
-        if verdict == "FAIL":
-            failed += 1
+              + ("" if verdict == "PASS" else f"  {outcome}: {detail}"), flush=True)
+        return verdict == "FAIL"
+
+    failed += sum(base(plan) for plan in first.values())
+    rest = [plan for plan in needed if plan not in first.values()]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        failed += sum(pool.map(base, rest))
     if failed:
         print("mutants: FAIL: a test fails on the unchanged design, no mutant was run")
         return 1
