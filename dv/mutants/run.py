@@ -35,6 +35,11 @@ class RowError(Exception):
     pass
 
 
+def same_text(line, old):
+    """A line holds a row's old text when they differ at most in spacing."""
+    return line.split() == old.split()
+
+
 def locate(row):
     """Line index of the row's old text, at its line number or moved elsewhere."""
     path = ROOT / row["file"]
@@ -42,14 +47,39 @@ def locate(row):
         raise RowError(f"{row['file']} is gone")
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+    if 0 < number <= len(lines) and same_text(lines[number - 1], row["old"]):
         return lines, number - 1
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    matches = [index for index, line in enumerate(lines) if same_text(line, row["old"])]
     if len(matches) == 1:
         return lines, matches[0]
     if not matches:
         raise RowError(f"line gone: {row['old']}")
     raise RowError(f"old text is on {len(matches)} lines of {row['file']}")
+
+
+def report_locations(rows):
+    """Print where each row's old text is now, for moving rows after the RTL changes."""
+    moved = 0
+    sources = sorted((ROOT / "rtl").glob("*.sv"))
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(row["line"])
+        if 0 < number <= len(lines) and same_text(lines[number - 1], row["old"]):
+            continue
+        moved += 1
+        places = [f"{row['file']}:{index}" for index, line in enumerate(lines, start=1)
+                  if same_text(line, row["old"])]
+        if not places:
+            for source in sources:
+                for index, line in enumerate(source.read_text().splitlines(), start=1):
+                    if same_text(line, row["old"]):
+                        places.append(f"{source.relative_to(ROOT)}:{index}")
+        shown = " ".join(places[:6]) + (f" and {len(places) - 6} more" if len(places) > 6 else "")
+        print(f"{row['id']} {row['file']}:{number} "
+              + (f"moved, old text at {shown}" if places else "gone"))
+    print(f"mutants: {len(rows) - moved} of {len(rows)} rows at their lines")
+    return 1 if moved else 0
 
 
 def copy_sources(work, ignore):
@@ -206,7 +236,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per simulation")
     parser.add_argument("--only", nargs="*", help="row ids to run")
+    parser.add_argument("--locate", action="store_true",
+                        help="list the rows whose old text is not at their line, run nothing")
     args = parser.parse_args()
+
+    if args.locate:
+        return report_locations(read_table(args.table))
 
     suites = {name: (build, run) for name, build, run in args.suite}
     options = dict(item.partition("=")[::2] for item in args.plusarg_option)

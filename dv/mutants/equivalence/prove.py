@@ -12,7 +12,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv" / "mutants"))
 
 from draw import read_table  # noqa: E402
-from run import RowError  # noqa: E402
+from run import RowError, same_text  # noqa: E402
 
 # A checker proof binds a checker into the unchanged unit, so the row's old
 # text has to sit at the row's own line or the checker may state a stale line.
@@ -28,7 +28,7 @@ def check_row(row):
         raise RowError(f"{row['file']} is gone")
     lines = path.read_text().splitlines()
     number = int(row["line"])
-    if not 0 < number <= len(lines) or lines[number - 1].strip() != row["old"]:
+    if not 0 < number <= len(lines) or not same_text(lines[number - 1], row["old"]):
         raise RowError(f"old text is not at {row['file']}:{number}")
 
 
