@@ -225,6 +225,13 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        job is the last of every frame-end transfer
      - the same, with the job of the deciding frame end running long after
        the commit
+   * - ``commit_sensitivity``
+     - three streams at G = 4 with two HGOPs per intra period, a commit on
+       stream 1 in frame 1 that takes it to G = 8 with one HGOP per period,
+       34 frames
+     - the level 3 targets from record 24 on, the first after the commit
+       that use ``Javg[3]``, which the commit restarted with every
+       ``seeded[l]``
    * - ``accuracy``
      - one stream each at G = 4, 8 and 16 with one HGOP per intra period, N =
        32, 64 frames (``+periods=N`` sets the G = 16 periods), the drifting
@@ -603,3 +610,27 @@ Limits
 * The hole list and the exclusions read the current sources, so a file that
   changes between the build and the check shows the wrong text, and its
   exclusions may match no point.
+
+Mutation
+--------
+
+``make mutants`` plants the one-line faults of ``dv/mutants/mutants.tsv`` in
+copies of the RTL, one per copy, and runs the test that each row names. The
+rows were drawn by ``dv/mutants/draw.py`` with ``shuf`` on seeded random
+sources, half in control lines, and every unit holds a share of rows in
+proportion to its lines of logic. A row is killed when its test fails by a
+checker, a model compare or the testbench's cycle watchdog. A surviving row
+needs a new test or a proof that the fault changes no output of its unit,
+and at most two rows may be waived. ``dv/mutants/README.rst`` gives the draw,
+the kill rule, each proof with what it rests on, the waivers, the open rows
+and the last run.
+
+The mutants added these checks to the test plan:
+
+* ``commit_sensitivity`` (above), for averages left seeded by a commit;
+* ``long_fit`` as the named test of three allocator rows, because its 18
+  frames reach the sensitivity targets and the fitted frame QP;
+* a context checker assertion that no client touches the padding level words
+  5 to 7 of a stream;
+* 400 fits in the fit testbench whose entries have a single nonzero VOD, so
+  that the sigma step sums one term.
