@@ -33,17 +33,13 @@ module mrc_blk_checker
     input logic                         wr_pending_q
 );
 
-  // Assertions start one cycle after reset release, because at the release
-  // edge the sampled values still come from reset.
   logic armed_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-    end else begin
-      armed_q <= 1'b1;
-    end
-  end
+  mrc_checker_arm u_arm (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .armed_q(armed_q)
+  );
 
   logic [6:0] issue_addr;
 
@@ -189,33 +185,33 @@ module mrc_blk_checker
 endmodule
 
 bind mrc_blk mrc_blk_checker u_mrc_blk_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .arb_blk_issue_valid(arb_blk_issue_valid),
-    .arb_blk_issue      (arb_blk_issue),
-    .ctx_phase          (ctx_phase),
-    .blk_ctx_rd_valid   (blk_ctx_rd_valid),
-    .blk_ctx_rd_addr    (blk_ctx_rd_addr),
-    .blk_ctx_wr_valid   (blk_ctx_wr_valid),
-    .blk_arb_rsp_valid  (blk_arb_rsp_valid),
+    .arb_blk_issue(arb_blk_issue),
+    .ctx_phase(ctx_phase),
+    .blk_ctx_rd_valid(blk_ctx_rd_valid),
+    .blk_ctx_rd_addr(blk_ctx_rd_addr),
+    .blk_ctx_wr_valid(blk_ctx_wr_valid),
+    .blk_arb_rsp_valid(blk_arb_rsp_valid),
     .blk_ledger_wb_valid(blk_ledger_wb_valid),
-    .blk_arb_done_valid (blk_arb_done_valid),
-    .blk_arb_rsp        (blk_arb_rsp),
+    .blk_arb_done_valid(blk_arb_done_valid),
+    .blk_arb_rsp(blk_arb_rsp),
     .blk_arb_done_stream(blk_arb_done_stream),
-    .blk_regs_err       (blk_regs_err),
-    .stage_valid_q      (stage_valid_q),
-    .sqrt_vod_valid     (sqrt_vod_valid),
-    .sqrt_mad_valid     (sqrt_mad_valid),
-    .div_in_valid       (div_in_valid),
-    .div_out_valid      (div_out_valid),
-    .div_in_dividend    (div_in_dividend),
-    .div_in_divisor     (div_in_divisor),
-    .num_zero_s9        (num_zero_s9),
-    .kill_s7            (record_table_q[stage_slot_q[7][SHORT_SLOT_W-1:0]].kill),
-    .kill_s9            (record_s9.kill),
-    .block_cap_s7       (block_cap_s7),
-    .cap_scale_valid    (cap_scale_valid),
-    .share_scale_valid  (share_scale_valid),
-    .wr_ready_s19       (wr_ready_s19),
-    .wr_pending_q       (wr_pending_q)
+    .blk_regs_err(blk_regs_err),
+    .stage_valid_q(stage_valid_q),
+    .sqrt_vod_valid(u_stats.sqrt_vod_valid),
+    .sqrt_mad_valid(u_stats.sqrt_mad_valid),
+    .div_in_valid(u_ratio.div_in_valid),
+    .div_out_valid(u_ratio.div_out_valid),
+    .div_in_dividend(u_ratio.div_in_dividend),
+    .div_in_divisor(u_ratio.div_in_divisor),
+    .num_zero_s9(u_ratio.num_zero_s9),
+    .kill_s7(u_stats.record_table_q[stage_slot_q[7][mrc_blk_pkg::SHORT_SLOT_W-1:0]].kill),
+    .kill_s9(record_s9.kill),
+    .block_cap_s7(u_ratio.block_cap_s7),
+    .cap_scale_valid(u_target.cap_scale_valid),
+    .share_scale_valid(u_target.share_scale_valid),
+    .wr_ready_s19(u_writeback.wr_ready_s19),
+    .wr_pending_q(u_writeback.wr_pending_q)
 );
