@@ -643,7 +643,7 @@ and the last run.
 The mutants added these checks to the test plan:
 
 * ``commit_sensitivity`` (above), for averages left seeded by a commit;
-* ``long_fit`` as the named test of three allocator rows, because its 18
+* ``long_fit`` as the named test of two allocator rows, because its 18
   frames reach the sensitivity targets and the fitted frame QP;
 * a context checker assertion that no client touches the padding level words
   5 to 7 of a stream;
