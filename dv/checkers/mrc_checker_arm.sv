@@ -2,8 +2,10 @@
 module mrc_checker_arm (
     input  logic clk,
     input  logic rst_n,
-    output logic armed_q
+    output logic armed
 );
+
+  logic armed_q;
 
   // Assertions start one cycle after reset release, because at the release
   // edge the sampled values still come from reset.
@@ -14,5 +16,10 @@ module mrc_checker_arm (
       armed_q <= 1'b1;
     end
   end
+
+  // Under a two-state random start the reset can begin low and never fall,
+  // and armed_q then holds its random start value up to the first edge, so
+  // the reset itself also holds the assertions off.
+  assign armed = armed_q && rst_n;
 
 endmodule

@@ -20,12 +20,12 @@ module mrc_ctx_checker
     input logic                       ctx_regs_dbg_rvalid
 );
 
-  logic armed_q;
+  logic armed;
 
   mrc_checker_arm u_arm (
       .clk    (clk),
       .rst_n  (rst_n),
-      .armed_q(armed_q)
+      .armed  (armed)
   );
 
   localparam int unsigned BANK_COUNT = 6;
@@ -86,39 +86,39 @@ module mrc_ctx_checker
 
   // PHASE COUNTER
   a_phase_counts :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       phase_past_valid_q |-> ctx_phase == phase_past_q + 2'd1)
   else $error("mrc_ctx_checker: phase %0d does not follow %0d", ctx_phase, phase_past_q);
 
   // PHASE DISCIPLINE
   a_blk_read_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ctx_rd_valid |-> ctx_phase == PHASE_BLK_READ)
   else $error("mrc_ctx_checker: block read in phase %0d", ctx_phase);
 
   a_blk_write_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       blk_ctx_wr_valid |-> ctx_phase == PHASE_BLK_WRITE)
   else $error("mrc_ctx_checker: block write in phase %0d", ctx_phase);
 
   a_alloc_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       alloc_ctx_req_valid |-> ctx_phase == PHASE_ALLOC)
   else $error("mrc_ctx_checker: alloc access in phase %0d", ctx_phase);
 
   a_fit_phase :
-  assert property (@(posedge clk) disable iff (!armed_q) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
+  assert property (@(posedge clk) disable iff (!armed) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
   else $error("mrc_ctx_checker: fit access in phase %0d", ctx_phase);
 
   a_debug_phase :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       ctx_regs_dbg_ready |-> ctx_phase == PHASE_ALLOC && !alloc_ctx_req_valid)
   else $error("mrc_ctx_checker: debug read offered outside a free alloc slot");
 
   // BANK EXCLUSIVITY
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank
     a_one_user :
-    assert property (@(posedge clk) disable iff (!armed_q) bank_users[bank] <= 3'd1)
+    assert property (@(posedge clk) disable iff (!armed) bank_users[bank] <= 3'd1)
     else $error("mrc_ctx_checker: %0d accesses meet on bank %0d", bank_users[bank], bank);
   end
 
@@ -126,21 +126,21 @@ module mrc_ctx_checker
   // The level words of the padding levels 5 to 7 belong to no level, so no
   // client reads or writes them. The debug window may.
   a_alloc_range :
-  assert property (@(posedge clk) disable iff (!armed_q) alloc_ctx_req_valid |-> in_range(
+  assert property (@(posedge clk) disable iff (!armed) alloc_ctx_req_valid |-> in_range(
       alloc_ctx_bank, alloc_ctx_addr
   ))
   else
     $error("mrc_ctx_checker: alloc bank %0d word %0d out of range", alloc_ctx_bank, alloc_ctx_addr);
 
   a_fit_range :
-  assert property (@(posedge clk) disable iff (!armed_q) fit_ctx_req_valid |-> in_range(
+  assert property (@(posedge clk) disable iff (!armed) fit_ctx_req_valid |-> in_range(
       fit_ctx_bank, fit_ctx_addr
   ))
   else $error("mrc_ctx_checker: fit bank %0d word %0d out of range", fit_ctx_bank, fit_ctx_addr);
 
   // DEBUG HANDSHAKE
   a_debug_held :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!armed)
       regs_ctx_dbg_valid && !ctx_regs_dbg_ready |=>
       regs_ctx_dbg_valid && $stable(
       regs_ctx_dbg_bank
@@ -150,11 +150,11 @@ module mrc_ctx_checker
   else $error("mrc_ctx_checker: debug request dropped or changed before ready");
 
   a_debug_latency :
-  assert property (@(posedge clk) disable iff (!armed_q) debug_take |-> ##2 ctx_regs_dbg_rvalid)
+  assert property (@(posedge clk) disable iff (!armed) debug_take |-> ##2 ctx_regs_dbg_rvalid)
   else $error("mrc_ctx_checker: debug data not returned two cycles after the read");
 
   a_debug_no_spurious :
-  assert property (@(posedge clk) disable iff (!armed_q) !debug_take |-> ##2 !ctx_regs_dbg_rvalid)
+  assert property (@(posedge clk) disable iff (!armed) !debug_take |-> ##2 !ctx_regs_dbg_rvalid)
   else $error("mrc_ctx_checker: debug data returned without a read");
 
 endmodule
