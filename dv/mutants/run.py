@@ -35,6 +35,11 @@ class RowError(Exception):
     pass
 
 
+def same_text(line, old):
+    """A line holds a row's old text when they differ at most in spacing."""
+    return line.split() == old.split()
+
+
 def locate(row):
     """Line index of the row's old text, at its line number or moved elsewhere."""
     path = ROOT / row["file"]
@@ -42,9 +47,9 @@ def locate(row):
         raise RowError(f"{row['file']} is gone")
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+    if 0 < number <= len(lines) and same_text(lines[number - 1], row["old"]):
         return lines, number - 1
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    matches = [index for index, line in enumerate(lines) if same_text(line, row["old"])]
     if len(matches) == 1:
         return lines, matches[0]
     if not matches:
@@ -52,21 +57,46 @@ def locate(row):
     raise RowError(f"old text is on {len(matches)} lines of {row['file']}")
 
 
-def copy_sources(work):
+def report_locations(rows):
+    """Print where each row's old text is now, for moving rows after the RTL changes."""
+    moved = 0
+    sources = sorted((ROOT / "rtl").glob("*.sv"))
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(row["line"])
+        if 0 < number <= len(lines) and same_text(lines[number - 1], row["old"]):
+            continue
+        moved += 1
+        places = [f"{row['file']}:{index}" for index, line in enumerate(lines, start=1)
+                  if same_text(line, row["old"])]
+        if not places:
+            for source in sources:
+                for index, line in enumerate(source.read_text().splitlines(), start=1):
+                    if same_text(line, row["old"]):
+                        places.append(f"{source.relative_to(ROOT)}:{index}")
+        shown = " ".join(places[:6]) + (f" and {len(places) - 6} more" if len(places) > 6 else "")
+        print(f"{row['id']} {row['file']}:{number} "
+              + (f"moved, old text at {shown}" if places else "gone"))
+    print(f"mutants: {len(rows) - moved} of {len(rows)} rows at their lines")
+    return 1 if moved else 0
+
+
+def copy_sources(work, ignore):
     """Copy what the testbenches compile: the RTL, dv/ and the software header."""
     for folder in SOURCE_FOLDERS:
         if (ROOT / folder).exists():
             shutil.copytree(ROOT / folder, work / folder,
-                            ignore=shutil.ignore_patterns("__pycache__", ".poppy-*"))
+                            ignore=shutil.ignore_patterns("__pycache__", *ignore))
 
 
-def prepare(row, work):
+def prepare(row, work, ignore):
     """Copy the sources into the mutant's folder and patch the copy."""
     lines, index = locate(row)
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    copy_sources(work)
+    copy_sources(work, ignore)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     ending = "\n" if lines[index].endswith("\n") else ""
     lines[index] = indent + row["new"] + ending
@@ -159,11 +189,11 @@ def simulate(words, cwd, timeout):
     return (None if expired else code), collector.text()
 
 
-def execute(work, suite, test, seed, plusargs, suites, options, timeout):
+def execute(work, suite, test, seed, plusargs, suites, options, timeout, log=None):
     """Build and run one test in a prepared copy. Returns (outcome, detail, seconds)."""
     build, run = suites[suite]
     start = time.monotonic()
-    log = work / "mutant.log"
+    log = log or work / "mutant.log"
     result = subprocess.run(build, shell=True, cwd=work, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, check=False)
     text = f"$ {build}\n" + result.stdout.decode(errors="replace")
@@ -201,10 +231,17 @@ def main():
                         help="a testbench: build command and run template")
     parser.add_argument("--plusarg-option", action="append", default=[],
                         metavar="PLUSARG=OPTIONS")
+    parser.add_argument("--ignore", action="append", default=[], metavar="PATTERN",
+                        help="file or folder names left out of every copy")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per simulation")
     parser.add_argument("--only", nargs="*", help="row ids to run")
+    parser.add_argument("--locate", action="store_true",
+                        help="list the rows whose old text is not at their line, run nothing")
     args = parser.parse_args()
+
+    if args.locate:
+        return report_locations(read_table(args.table))
 
     suites = {name: (build, run) for name, build, run in args.suite}
     options = dict(item.partition("=")[::2] for item in args.plusarg_option)
@@ -231,19 +268,30 @@ def main():
     if baseline.exists():
         shutil.rmtree(baseline)
     baseline.mkdir(parents=True)
-    copy_sources(baseline)
+    copy_sources(baseline, args.ignore)
 
+    # The first test of each suite runs alone and fills the simulator's cache
+    # for the others, which then run side by side.
     failed = 0
     needed = sorted(set(plans.values()), key=str)
-    for suite, test, seed, plusargs in needed:
+    first = {}
+    for plan in needed:
+        first.setdefault(plan[0], plan)
+
+    def base(plan):
+        suite, test, seed, plusargs = plan
+        log = baseline / f"{suite}.{test}.log"
         outcome, detail, seconds = execute(baseline, suite, test, seed, plusargs,
-                                           suites, options, args.timeout)
-        (baseline / "mutant.log").rename(baseline / f"{suite}.{test}.log")
+                                           suites, options, args.timeout, log)
         verdict = "PASS" if outcome == "survived" else "FAIL"
         print(f"{verdict:9} baseline {suite}/{test} seed {seed} {seconds:7.1f} s"
-              + ("" if verdict == "PASS" else f"  {outcome}: {detail}"))
-        if verdict == "FAIL":
-            failed += 1
+              + ("" if verdict == "PASS" else f"  {outcome}: {detail}"), flush=True)
+        return verdict == "FAIL"
+
+    failed += sum(base(plan) for plan in first.values())
+    rest = [plan for plan in needed if plan not in first.values()]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        failed += sum(pool.map(base, rest))
     if failed:
         print("mutants: FAIL: a test fails on the unchanged design, no mutant was run")
         return 1
@@ -253,7 +301,7 @@ def main():
             return row, "not run", problems[row["id"]], 0.0
         work = ROOT / args.work / row["id"]
         try:
-            prepare(row, work)
+            prepare(row, work, args.ignore)
         except RowError as error:
             return row, "line gone", str(error), 0.0
         suite, test, seed, plusargs = plans[row["id"]]

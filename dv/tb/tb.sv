@@ -275,6 +275,7 @@ module tb;
       "levels": fork test_levels(); join
       "commit_quiet": fork test_commit_quiet(); join
       "commit_load": fork test_commit_load(); join
+      "commit_sensitivity": fork test_commit_sensitivity(); join
       "accuracy": fork test_accuracy(); join
       "timeout_edges": fork test_timeout_edges(); join
       "commit_structure": fork test_commit_structure(); join
