@@ -208,7 +208,7 @@ PNR_UNITS := mrc_blk mrc_ctx mrc_ledger mrc_regs mrc_arb mrc_alloc mrc_fit_queue
   mrc_fit_average mrc_fit_terms mrc_fit_zpass mrc_fit_sigma_pass mrc_fit_predict mrc_fit_ratio \
   mrc_fit_log
 PNR_PARAMS_mrc_arb := NUM_STREAMS=16
-PNR_PARAMS_mrc_ledger := NUM_PORTS=2 NUM_STREAMS=4
+PNR_PARAMS_mrc_ledger := NUM_PORTS=1 NUM_STREAMS=4
 NUM_CORES ?= 4
 pnr_targets := $(addprefix pnr-,$(PNR_UNITS))
 
