@@ -71,6 +71,14 @@ module mrc_fifo_checker #(
   assert property (@(posedge clk) disable iff (!armed_q) pop_valid == (count != '0))
   else $error("mrc_fifo_checker: pop_valid disagrees with count");
 
+  // POINTERS
+  // The write pointer leads the read pointer by the count, modulo the depth.
+  a_pointers_follow_count :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      32'(mrc_fifo.read_index_q) < DEPTH && 32'(mrc_fifo.write_index_q) ==
+          (32'(mrc_fifo.read_index_q) + 32'(count)) % DEPTH)
+  else $error("mrc_fifo_checker: write pointer is not the read pointer plus the count");
+
   // HEAD HOLD
   a_head_held :
   assert property (@(posedge clk) disable iff (!armed_q)
