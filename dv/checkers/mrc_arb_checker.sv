@@ -409,6 +409,69 @@ module mrc_arb_checker
       blk_arb_rsp_valid |-> {1'b0, blk_arb_rsp.port} < (PORT_W + 1)'(NUM_PORTS))
   else $error("mrc_arb_checker: mrc_blk response for port %0d", blk_arb_rsp.port);
 
+  // OCCUPANCY BY STAGE
+  // Every outstanding request is counted in exactly one place, and a waiting
+  // head's round-robin potential never grows. The formal harness proves the
+  // same statements.
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] issue_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_wait_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        issue_wait_q[port] <= (issuable[port] && !arb_ledger_take[port]) ?
+            issue_wait_q[port] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stage
+    logic [COUNT_W-1:0] in_pipe;
+    logic [COUNT_W-1:0] req_count;
+    logic [COUNT_W-1:0] rsp_count;
+    logic [COUNT_W-1:0] rr_distance;
+    logic [COUNT_W-1:0] wait_potential;
+
+    always_comb begin
+      in_pipe = COUNT_W'(arb_blk_issue_valid && arb_blk_issue.port == PORT_W'(port));
+      for (int stage = 0; stage < BLK_LATENCY; stage++) begin
+        in_pipe += COUNT_W'(issue_delay_q[stage] && port_delay_q[stage] == PORT_W'(port));
+      end
+    end
+
+    assign req_count = COUNT_W'(mrc_arb.g_req_queue[port].u_req_fifo.count);
+    assign rsp_count = COUNT_W'(mrc_arb.g_rsp_queue[port].u_rsp_fifo.count);
+    assign rr_distance = (32'(mrc_arb.rr_next_q) <= port) ? COUNT_W'(port) -
+        COUNT_W'(mrc_arb.rr_next_q) : COUNT_W'(port + NUM_PORTS) - COUNT_W'(mrc_arb.rr_next_q);
+    assign wait_potential = issue_wait_q[port] + COUNT_W'(mrc_arb.hold_q) +
+        COUNT_W'(ISSUE_INTERVAL) * rr_distance;
+
+    a_waiting_count :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        waiting[port] == req_count + COUNT_W'(in_valid_q[port]) &&
+        COUNT_W'(mrc_arb.held_q[port]) == waiting[port] &&
+        mrc_arb.full_q[port] == (waiting[port] == REQ_FIFO_DEPTH))
+    else $error("mrc_arb_checker: port %0d held count differs from its queue", port);
+
+    a_service_count :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        taken_q[port] - arrived_q[port] == in_pipe &&
+        COUNT_W'(mrc_arb.credit_q[port]) + in_service[port] == RSP_FIFO_DEPTH)
+    else $error("mrc_arb_checker: port %0d credits differ from its requests in service", port);
+
+    a_pending_count :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        pending[port] == rsp_count + COUNT_W'(mrc_pipe_rsp_valid[port]) &&
+        (rsp_count == '0 || mrc_pipe_rsp_valid[port]))
+    else $error("mrc_arb_checker: port %0d pending responses differ from its queue", port);
+
+    a_issue_potential :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        32'(mrc_arb.rr_next_q) < NUM_PORTS && wait_potential < ISSUE_INTERVAL * NUM_PORTS)
+    else $error("mrc_arb_checker: port %0d round-robin potential %0d", port, wait_potential);
+  end
+
   // STATUS OUTPUTS
   logic err_foreign;
 
