@@ -78,7 +78,7 @@ module mrc_ledger_checker
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
-  assign unused_fields = ^{blk_ledger_wb.gen, blk_ledger_wb.frame, blk_ledger_wb.block,
+  assign unused_fields = ^{blk_ledger_wb.frame, blk_ledger_wb.block,
                            blk_ledger_wb.alloc, blk_ledger_wb.tag.reuse, arb_blk_issue};
   // verilator lint_on UNUSEDSIGNAL
 
@@ -323,6 +323,7 @@ module mrc_ledger_checker
 
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
+    logic [GEN_W-1:0] gen;
     logic [FRAME_W-1:0] frame;
     logic [BLOCK_W-1:0] block;
     logic [ALLOC_W-1:0] alloc;
@@ -406,6 +407,7 @@ module mrc_ledger_checker
       if (wb_here[port] && wb_in_range) begin
         reference_q[port][blk_ledger_wb.tag.index] <= '{
             stream: blk_ledger_wb.stream,
+            gen: blk_ledger_wb.gen,
             frame: blk_ledger_wb.frame,
             block: blk_ledger_wb.block,
             alloc: blk_ledger_wb.alloc,
@@ -428,6 +430,54 @@ module mrc_ledger_checker
     a_live_kept :
     assert property (@(posedge clk) disable iff (!armed_q) design_live == reference_live_q[port])
     else $error("mrc_ledger_checker: port %0d live entries differ from the reference", port);
+
+    // The pool's flags, and the row it reads for a feedback whose entry
+    // state matches, agree with the reference. The formal harness proves the
+    // same of its own shadow.
+    a_flags_kept :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        mrc_ledger.g_port[port].u_pool.entry_filled_q == reference_filled_q[port] &&
+        mrc_ledger.g_port[port].u_pool.entry_reuse_q == reference_reuse_q[port])
+    else $error("mrc_ledger_checker: port %0d written or reuse flags differ from the reference", port);
+
+    localparam int unsigned GROUPS = (DEPTH + 31) / 32;
+
+    logic pick_ok;
+
+    always_comb begin
+      pick_ok = 1'b1;
+      for (int group = 0; group < GROUPS; group++) begin
+        if (mrc_ledger.g_port[port].u_pool.group_any_q[group]) begin
+          if (group * 32 + 32'(mrc_ledger.g_port[port].u_pool.group_offset_q[group]) >= DEPTH) begin
+            pick_ok = 1'b0;
+          end else if (!mrc_ledger.g_port[port].u_pool.take_q && reference_live_q[port][
+              ENTRY_W'(group * 32 + 32'(mrc_ledger.g_port[port].u_pool.group_offset_q[group]))]) begin
+            pick_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // A free entry picked one cycle ago is still free unless it was taken.
+    a_offer_pick_free :
+    assert property (@(posedge clk) disable iff (!armed_q) pick_ok)
+    else $error("mrc_ledger_checker: port %0d picked a live entry for its offer", port);
+
+    a_written_late :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        fb_valid_q2[port] && retire_in_range && reference_live_q[port][retire_entry[port]] &&
+        reference_filled_q[port][retire_entry[port]]
+        |-> mrc_ledger.g_port[port].u_pool.written_late_q2 == !fb_written_q2[port])
+    else $error("mrc_ledger_checker: port %0d written-late flag of entry %0d is wrong", port,
+                retire_entry[port]);
+
+    a_read_matches_entry :
+    assert property (@(posedge clk) disable iff (!armed_q)
+        mrc_ledger.g_port[port].u_pool.fb_valid_q2 && mrc_ledger.g_port[port].u_pool.state_hit_s2
+        |-> mrc_ledger.g_port[port].u_pool.entry_s2 == {retire_fields.stream, retire_fields.gen,
+            retire_fields.frame, retire_fields.block, retire_fields.alloc, !retire_fields.served})
+    else $error("mrc_ledger_checker: port %0d pool row %0d differs from its writeback", port,
+                retire_entry[port]);
 
     a_retire_exact :
     assert property (@(posedge clk) disable iff (!armed_q)
