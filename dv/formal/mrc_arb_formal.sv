@@ -4,7 +4,7 @@ module mrc_arb_formal
 #(
     parameter int unsigned NUM_PORTS      = 2,
     parameter int unsigned NUM_STREAMS    = 4,
-    parameter int unsigned FLIGHT_LATENCY = BLK_LATENCY  // issue to response
+    parameter bit          CHECK_INVARIANTS = 1'b1
 ) (
     input logic clk,
 
@@ -26,9 +26,11 @@ module mrc_arb_formal
     input logic        [NUM_PORTS-1:0] ledger_arb_free_valid,
     input mrc_tag_t    [NUM_PORTS-1:0] ledger_arb_free_tag,
 
-    // Result fields of the block pipeline
-    input logic        [QP_W-1:0] blk_qp,
-    input mrc_status_e            blk_status
+    // Block pipeline: the response it returns, if any, and its result fields
+    input logic                     blk_release,
+    input logic        [PORT_W-1:0] blk_release_port,
+    input logic        [  QP_W-1:0] blk_qp,
+    input mrc_status_e              blk_status
 );
 
   localparam int unsigned COUNT_W = 6;  // wraps far above the outstanding bound
@@ -43,31 +45,21 @@ module mrc_arb_formal
   } echo_t;
 
   typedef struct packed {
-    logic valid;
-    logic [PORT_W-1:0] port;
     mrc_tag_t tag;
     echo_t echo;
   } flight_t;
 
   // RESET
-  // The first cycle is in reset, every later one out of it.
+  // The first cycle is in reset, every later one out of it. The assertions
+  // hold in reset as well, so they are checked from the first cycle.
   logic reset_done_q = 1'b0;
   logic rst_n;
-  logic armed_q;
 
   always_ff @(posedge clk) begin
     reset_done_q <= 1'b1;
   end
 
   assign rst_n = reset_done_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-    end else begin
-      armed_q <= 1'b1;
-    end
-  end
 
   // DESIGN
   logic [NUM_PORTS-1:0] mrc_pipe_req_ready;
@@ -120,16 +112,23 @@ module mrc_arb_formal
   );
 
   // BLOCK PIPELINE
-  // Only the fields that the arbiter routes and echoes travel down the delay
-  // line, and the QP and status are free at the output. The arbiter holds no
-  // count of the pipeline stages, so a shorter latency is also a valid
-  // environment and reaches full queues in fewer steps.
-  flight_t [FLIGHT_LATENCY-1:0] flight_q;
+  // Each port's issues wait in a queue of their own and return in order,
+  // at least one cycle after the issue and at most one response per cycle,
+  // whenever the environment releases them. The fixed latency of the real
+  // pipeline is one such schedule. Only the fields that the arbiter routes
+  // and echoes are kept, and the QP and status are free. No port has more
+  // than RSP_FIFO_DEPTH requests in service, so the queues never overflow.
+  localparam int unsigned PIPE_DEPTH = RSP_FIFO_DEPTH;
+  localparam int unsigned PIPE_COUNT_W = $clog2(PIPE_DEPTH + 1);
+
   flight_t flight_in;
+  flight_t [NUM_PORTS-1:0][PIPE_DEPTH-1:0] pipe_q;
+  flight_t [NUM_PORTS-1:0][PIPE_DEPTH-1:0] pipe_next;
+  logic [NUM_PORTS-1:0][PIPE_COUNT_W-1:0] pipe_count_q;
+  logic [NUM_PORTS-1:0] pipe_push;
+  logic [NUM_PORTS-1:0] pipe_pop;
 
   assign flight_in = '{
-          valid: arb_blk_issue_valid,
-          port: arb_blk_issue.port,
           tag: arb_blk_issue.tag,
           echo: '{
               stream: arb_blk_issue.req.stream,
@@ -138,26 +137,53 @@ module mrc_arb_formal
           }
       };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_q <= '0;
-    end else begin
-      flight_q <= {flight_q[FLIGHT_LATENCY-2:0], flight_in};
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pipe
+    logic [PIPE_COUNT_W-1:0] kept;
+
+    assign pipe_push[port] = arb_blk_issue_valid && arb_blk_issue.port == PORT_W'(port);
+    assign pipe_pop[port] = blk_release && blk_release_port == PORT_W'(port) &&
+        pipe_count_q[port] != '0;
+    assign kept = pipe_count_q[port] - PIPE_COUNT_W'(pipe_pop[port]);
+
+    always_comb begin
+      pipe_next[port] = pipe_q[port];
+      if (pipe_pop[port]) begin
+        for (int slot = 0; slot < PIPE_DEPTH - 1; slot++) begin
+          pipe_next[port][slot] = pipe_q[port][slot+1];
+        end
+      end
+      if (pipe_push[port]) begin
+        for (int slot = 0; slot < PIPE_DEPTH; slot++) begin
+          if (kept == PIPE_COUNT_W'(slot)) begin
+            pipe_next[port][slot] = flight_in;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pipe_count_q[port] <= '0;
+      end else begin
+        pipe_count_q[port] <= kept + PIPE_COUNT_W'(pipe_push[port]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      pipe_q[port] <= pipe_next[port];
     end
   end
 
-  // The issue register is read in its own cycle, so the last stage of the
-  // delay line is the response cycle, FLIGHT_LATENCY cycles after the issue.
-  assign blk_arb_rsp_valid = flight_q[FLIGHT_LATENCY-1].valid;
-  assign blk_arb_rsp.port = flight_q[FLIGHT_LATENCY-1].port;
+  assign blk_arb_rsp_valid = |pipe_pop;
+  assign blk_arb_rsp.port = blk_release_port;
   assign blk_arb_rsp.rsp.qp = blk_qp;
   assign blk_arb_rsp.rsp.status = blk_status;
-  assign blk_arb_rsp.rsp.tag = flight_q[FLIGHT_LATENCY-1].tag;
-  assign blk_arb_rsp.rsp.stream = flight_q[FLIGHT_LATENCY-1].echo.stream;
-  assign blk_arb_rsp.rsp.frame = flight_q[FLIGHT_LATENCY-1].echo.frame;
-  assign blk_arb_rsp.rsp.block = flight_q[FLIGHT_LATENCY-1].echo.block;
-  assign blk_arb_done_valid = flight_q[FLIGHT_LATENCY-1].valid;
-  assign blk_arb_done_stream = flight_q[FLIGHT_LATENCY-1].echo.stream;
+  assign blk_arb_rsp.rsp.tag = pipe_q[blk_release_port][0].tag;
+  assign blk_arb_rsp.rsp.stream = pipe_q[blk_release_port][0].echo.stream;
+  assign blk_arb_rsp.rsp.frame = pipe_q[blk_release_port][0].echo.frame;
+  assign blk_arb_rsp.rsp.block = pipe_q[blk_release_port][0].echo.block;
+  assign blk_arb_done_valid = |pipe_pop;
+  assign blk_arb_done_stream = pipe_q[blk_release_port][0].echo.stream;
 
   // PORT BOOKKEEPING
   // Every port watches one request, picked by a free constant index, from
@@ -285,36 +311,177 @@ module mrc_arb_formal
       end
     end
 
+    // LOCATION OF EVERY OUTSTANDING REQUEST
+    // A request's place follows from the counters alone: the i-th request
+    // after the last one answered sits in the output register, the response
+    // FIFO, the block pipeline, the issue register, the request FIFO or the
+    // input register, oldest first. These invariants make the properties
+    // below provable by induction, and each is checked as well.
+    localparam int unsigned REQ_SLOT_W = $clog2(REQ_FIFO_DEPTH);
+    localparam int unsigned RSP_QUEUE_DEPTH = RSP_FIFO_DEPTH - 1;
+    localparam int unsigned RSP_SLOT_W = $clog2(RSP_QUEUE_DEPTH);
+    localparam int unsigned REQ_W = $bits(mrc_req_t);
+    localparam int unsigned REQ_ENTRY_W = REQ_W + $bits(mrc_status_e) + GEN_W;
+
+    logic [COUNT_W-1:0] waiting;
+    logic [COUNT_W-1:0] in_service;
+    logic [COUNT_W-1:0] req_count;
+    logic [COUNT_W-1:0] rsp_count;
+    logic [REQ_SLOT_W-1:0] req_read;
+    logic [REQ_SLOT_W-1:0] req_write;
+    logic [RSP_SLOT_W-1:0] rsp_read;
+    logic [RSP_SLOT_W-1:0] rsp_write;
+    logic issue_here;
+    logic [COUNT_W-1:0] watch_ahead;
+    logic [REQ_FIFO_DEPTH-1:0] req_slot_ok;
+    logic [RSP_QUEUE_DEPTH-1:0] rsp_slot_ok;
+    logic [PIPE_DEPTH-1:0] pipe_ok;
+    logic in_reg_ok;
+    logic issue_ok;
+    logic out_ok;
+    logic [COUNT_W-1:0] rr_distance;
+    logic [7:0] wait_potential;
+
+    assign waiting = accepted_q - taken_q;
+    assign in_service = taken_q - arrived_q;
+    assign req_count = COUNT_W'(u_arb.g_req_queue[port].u_req_fifo.count_q);
+    assign rsp_count = COUNT_W'(u_arb.g_rsp_queue[port].u_rsp_fifo.count_q);
+    assign req_read = u_arb.g_req_queue[port].u_req_fifo.read_index_q;
+    assign req_write = u_arb.g_req_queue[port].u_req_fifo.write_index_q;
+    assign rsp_read = u_arb.g_rsp_queue[port].u_rsp_fifo.read_index_q;
+    assign rsp_write = u_arb.g_rsp_queue[port].u_rsp_fifo.write_index_q;
+    assign issue_here = u_arb.issue_valid_q && u_arb.issue_q.port == PORT_W'(port);
+    assign watch_ahead = watch_index_q - answered_q;
+
+    // Request FIFO slots, the input register behind them
+    for (genvar slot = 0; slot < REQ_FIFO_DEPTH; slot++) begin : g_req_slot
+      logic [REQ_SLOT_W-1:0] offset;
+      mrc_req_t held;
+      echo_t held_echo;
+
+      assign offset = REQ_SLOT_W'(slot) - req_read;
+      assign held = u_arb.g_req_queue[port].u_req_fifo.entry_q[slot][REQ_ENTRY_W-1-:REQ_W];
+      assign held_echo = '{stream: held.stream, frame: held.frame, block: held.block};
+      assign req_slot_ok[slot] = COUNT_W'(offset) >= req_count ||
+          taken_q + COUNT_W'(offset) != watch_index_q || held_echo == watch_echo_q;
+    end
+
+    assign in_reg_ok = !u_arb.in_valid_q[port] || taken_q + req_count != watch_index_q ||
+        (u_arb.in_req_q[port].stream == watch_echo_q.stream &&
+         u_arb.in_req_q[port].frame == watch_echo_q.frame &&
+         u_arb.in_req_q[port].block == watch_echo_q.block);
+
+    // Issue register, the pipeline queue ahead of it
+    assign issue_ok = !issue_here || taken_q - 1'b1 != watch_index_q ||
+        (u_arb.issue_q.req.stream == watch_echo_q.stream &&
+         u_arb.issue_q.req.frame == watch_echo_q.frame &&
+         u_arb.issue_q.req.block == watch_echo_q.block && u_arb.issue_q.tag == watch_tag_q);
+
+    for (genvar slot = 0; slot < PIPE_DEPTH; slot++) begin : g_pipe_ok
+      assign pipe_ok[slot] = PIPE_COUNT_W'(slot) >= pipe_count_q[port] ||
+          arrived_q + COUNT_W'(slot) != watch_index_q ||
+          (pipe_q[port][slot].echo == watch_echo_q && pipe_q[port][slot].tag == watch_tag_q);
+    end
+
+    // Output register, the response FIFO behind it
+    assign out_ok = !u_arb.rsp_valid_q[port] || answered_q != watch_index_q ||
+        (rsp_echo == watch_echo_q && mrc_pipe_rsp[port].tag == watch_tag_q);
+
+    for (genvar slot = 0; slot < RSP_QUEUE_DEPTH; slot++) begin : g_rsp_slot
+      logic [COUNT_W-1:0] offset;
+      mrc_rsp_t held;
+
+      assign offset = (RSP_SLOT_W'(slot) >= rsp_read) ? COUNT_W'(slot) - COUNT_W'(rsp_read) :
+          COUNT_W'(slot + RSP_QUEUE_DEPTH) - COUNT_W'(rsp_read);
+      assign held = u_arb.g_rsp_queue[port].u_rsp_fifo.entry_q[slot];
+      assign rsp_slot_ok[slot] = offset >= rsp_count ||
+          answered_q + 1'b1 + offset != watch_index_q ||
+          (held.stream == watch_echo_q.stream && held.frame == watch_echo_q.frame &&
+           held.block == watch_echo_q.block && held.tag == watch_tag_q);
+    end
+
+    // Round-robin potential of a waiting head: every grant to another port
+    // brings the pointer closer, so the wait plus the hold plus one interval
+    // per port still ahead never grows.
+    assign rr_distance = (u_arb.rr_next_q <= PORT_W'(port)) ?
+        COUNT_W'(PORT_W'(port) - u_arb.rr_next_q) :
+        COUNT_W'(port + NUM_PORTS) - COUNT_W'(u_arb.rr_next_q);
+    assign wait_potential = 8'(issue_wait_q) + 8'(u_arb.hold_q) +
+        8'(ISSUE_INTERVAL) * 8'(rr_distance);
+
+    if (CHECK_INVARIANTS) begin : g_invariant
+      a_req_fifo_pointers :
+      assert property (@(posedge clk) (req_count <= COUNT_W'(REQ_FIFO_DEPTH) &&
+          req_write == req_read + REQ_SLOT_W'(req_count)));
+
+      a_rsp_fifo_pointers :
+      assert property (@(posedge clk) (rsp_count <= COUNT_W'(RSP_QUEUE_DEPTH) &&
+          rsp_read < RSP_SLOT_W'(RSP_QUEUE_DEPTH) && rsp_write < RSP_SLOT_W'(RSP_QUEUE_DEPTH) &&
+          32'(rsp_write) == (32'(rsp_read) + 32'(rsp_count)) % RSP_QUEUE_DEPTH));
+
+      a_waiting_count :
+      assert property (@(posedge clk) (waiting == req_count +
+          COUNT_W'(u_arb.in_valid_q[port]) && COUNT_W'(u_arb.held_q[port]) == waiting &&
+          waiting <= COUNT_W'(REQ_FIFO_DEPTH) &&
+          u_arb.full_q[port] == (waiting == COUNT_W'(REQ_FIFO_DEPTH))));
+
+      a_service_count :
+      assert property (@(posedge clk)
+          (in_service == COUNT_W'(issue_here) + COUNT_W'(pipe_count_q[port]) &&
+           COUNT_W'(u_arb.credit_q[port]) + (taken_q - answered_q) == COUNT_W'(RSP_FIFO_DEPTH)));
+
+      a_pending_count :
+      assert property (@(posedge clk) (pending == rsp_count +
+          COUNT_W'(u_arb.rsp_valid_q[port]) && (rsp_count == '0 || u_arb.rsp_valid_q[port])));
+
+      a_watch_window :
+      assert property (@(posedge clk) (watch_held_q == (watch_ahead < outstanding) &&
+          watch_tagged_q == (watch_ahead < taken_q - answered_q) &&
+          watch_arrived_q == (watch_ahead < pending)));
+
+      a_watch_place :
+      assert property (@(posedge clk)
+          (&req_slot_ok && in_reg_ok && issue_ok && &pipe_ok && out_ok && &rsp_slot_ok));
+
+      a_watch_timer :
+      assert property (@(posedge clk) !watch_arrived_q || !watch_ready_q ||
+          32'(watch_timer_q) + 32'(watch_ahead) < RSP_FIFO_DEPTH);
+
+      a_issue_potential :
+      assert property (@(posedge clk) (32'(u_arb.rr_next_q) < NUM_PORTS &&
+          32'(wait_potential) < ISSUE_INTERVAL * NUM_PORTS));
+    end
+
     // ORDER AND EXACTLY ONCE
     a_answer_has_request :
-    assert property (@(posedge clk) !armed_q || !rsp_fire[port] || outstanding != '0);
+    assert property (@(posedge clk) !rsp_fire[port] || outstanding != '0);
 
     a_answer_in_order :
-    assert property (@(posedge clk) !armed_q || !watch_answer ||
+    assert property (@(posedge clk) !watch_answer ||
         (watch_held_q && rsp_echo == watch_echo_q));
 
     a_answer_tag :
-    assert property (@(posedge clk) !armed_q || !watch_answer ||
+    assert property (@(posedge clk) !watch_answer ||
         (watch_tagged_q && mrc_pipe_rsp[port].tag == watch_tag_q));
 
     a_take_has_request :
-    assert property (@(posedge clk) !armed_q || !watch_take || watch_held_q);
+    assert property (@(posedge clk) !watch_take || watch_held_q);
 
     a_outstanding_bound :
-    assert property (@(posedge clk) !armed_q || outstanding <= COUNT_W'(OUTSTANDING_MAX));
+    assert property (@(posedge clk) outstanding <= COUNT_W'(OUTSTANDING_MAX));
 
     // PROGRESS
     a_issue_wait :
-    assert property (@(posedge clk) !armed_q || issue_wait_q <= TIMER_W'(ISSUE_WAIT_MAX));
+    assert property (@(posedge clk) issue_wait_q <= TIMER_W'(ISSUE_WAIT_MAX));
 
     a_pending_shown :
-    assert property (@(posedge clk) !armed_q || pending == '0 || mrc_pipe_rsp_valid[port]);
+    assert property (@(posedge clk) pending == '0 || mrc_pipe_rsp_valid[port]);
 
     a_pending_bound :
-    assert property (@(posedge clk) !armed_q || pending <= COUNT_W'(RSP_FIFO_DEPTH));
+    assert property (@(posedge clk) pending <= COUNT_W'(RSP_FIFO_DEPTH));
 
     a_response_leaves :
-    assert property (@(posedge clk) !armed_q || !watch_arrived_q || !watch_ready_q ||
+    assert property (@(posedge clk) !watch_arrived_q || !watch_ready_q ||
         watch_timer_q < TIMER_W'(RSP_FIFO_DEPTH));
 
   end
