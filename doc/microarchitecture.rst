@@ -49,6 +49,13 @@ Units
      - stream start, intra-period, HGOP and level budgets, frame targets,
        frame QPs and records
 
+``mrc_regs`` keeps the APB sequence, the address decode, the shadow RAM path
+and the read mux. The global registers (``mrc_regs_global``), the context
+debug window (``mrc_regs_ctx_dbg``), the per-stream status with the error bits
+and interrupt (``mrc_regs_status``) and the stream control
+(``mrc_stream_ctl``) are modules of their own. Each of the first three gives
+the read word of its own registers.
+
 Common signals
 --------------
 
@@ -143,6 +150,43 @@ and 1, sets up the stream in ``mrc_ledger`` (``alloc_ledger_cfg_*``) and
 reports ``alloc_regs_start_done_*``. A frame job of frame f writes record
 f + 2 and reports ``alloc_regs_job_done_*``.
 
+The model offset ``xoff`` is part of the budget state, so ``mrc_alloc``
+keeps it in budget word 0 and stays the only writer of that word. It is
+computed in ``mrc_fit``, which holds the newest entry's terms. The fit engine
+keeps Z of the newest entry from its first regressor pass (the level's old
+sigma) and from its last one (the fitted sigma). Once the level's model is
+final, it takes the Z of the sigma that the level keeps and runs a fixed
+pipeline of seven cycles beside the predictors:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - X = S - xi2, 8 * 4096 - ``log2_xi1``, and the choice of Z
+   * - 1
+     - leading ones of X and Z, and the tests X > 0 and Z > 0
+   * - 2
+     - the 8 bits below each leading one
+   * - 3
+     - ``LOG2(X)``
+   * - 4
+     - ``LOG2(Z)``, and ``LOG2(X)`` + 8 * 4096 - ``log2_xi1``
+   * - 5
+     - the difference
+   * - 6
+     - the clamp to 4 * 4096 either side
+
+The two lookups use the LOG2 table of the fit, which is idle once
+``log2_xi1`` is formed. The job then carries ``xoff_valid`` and ``xoff`` to
+``mrc_alloc``, which puts a valid offset into word 0 as it reads the word, so
+the job's records and its write-back of word 0 both see it. ``mrc_alloc_qp``
+adds the offset to the level's ``log2_xi1`` and clamps it in the two cycles
+after the level word arrives, while the square roots of the sensitivity run.
+The sum feeds the frame QP and the record, and the sensitivity keeps the
+level's own value.
+
 The level of frame f is the ``level`` field of its own record, which
 ``mrc_fit`` reads from the frame parameter bank before ``mrc_alloc`` replaces
 it with record f + 2. Positions count from the last structure change, so the
@@ -230,8 +274,9 @@ clients ever share a bank in one cycle.
      - alloc
      - 1 x fakeram7_256x256
 
-The budget words of a stream are the period and level counts (word 0), the
-level budgets (word 1) and a carried commit (word 2). Word 3 is unused.
+The budget words of a stream are the period and level counts with the model
+offset (word 0), the level budgets (word 1) and a carried commit (word 2).
+Word 3 is unused.
 
 The ledger pools are ``mrc_ram_1r1w`` instances of 384 x 64, three
 fakeregfile_128x64 each, and the shadow configuration is one
@@ -253,6 +298,29 @@ the cycle n cycles after the issue cycle (stage 0). Every stage does at most
 one add or one multiply, and a leading-one scan that feeds a shift has a
 stage of its own. A multiply wider than 18 x 18 is split into partial
 products that are summed in the next stage.
+
+``mrc_blk`` holds the stage valids and the slot numbers of the requests in
+flight. The stages are split into four modules, and each keeps the in-flight
+table it writes and reads it out for the later stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - stages
+     - tables
+   * - ``mrc_blk_stats``
+     - 0 to 5, with the stage 6 registers
+     - request (8 entries), record (4)
+   * - ``mrc_blk_ratio``
+     - 6 to 10, with the shared divider
+     - SumC + C, QP keys
+   * - ``mrc_blk_target``
+     - 11 to 17
+     - targets
+   * - ``mrc_blk_writeback``
+     - 18 to 22
+     - none
 
 .. list-table::
    :header-rows: 1

@@ -28,9 +28,9 @@ package mrc_pkg;
   localparam int unsigned BITS_W = 20;  // actual bits of one block
   localparam int unsigned ALLOC_W = 20;  // allocation of one block, saturated
   localparam int unsigned GEN_W = 3;
-  localparam int unsigned EPOCH_LSB = 11;  // an epoch is 2,048 cycles of TIMESTAMP
-  localparam int unsigned EPOCH_W = 4;  // epochs compare modulo 16
-  localparam int unsigned ENTRY_AGE_EPOCHS = 8;  // an entry dies in its acceptance epoch + 8
+  localparam int unsigned AGE_GROUP_LSB = 5;  // a port's requests age in groups of 32
+  localparam int unsigned AGE_GROUP_W = 4;  // groups compare modulo 16
+  localparam int unsigned ENTRY_AGE_GROUPS = 10;  // an entry dies when its group + 10 begins
   localparam int unsigned LEVEL_W = 3;
   localparam int unsigned GOP_LOG2_W = 3;
   localparam int unsigned HGOPS_W = 6;
@@ -49,6 +49,7 @@ package mrc_pkg;
   localparam int unsigned XI2_FRAC = 4;
   localparam int unsigned LOG2_W = 20;  // s7.12 base-2 logarithm
   localparam int unsigned LOG2_FRAC = 12;
+  localparam int unsigned XOFF_W = 16;  // s3.12 offset of log2 xi1, -4 to 4
   localparam int unsigned INV1P0_W = 16;  // u1.15
   localparam int unsigned RATIO_W = 13;  // divider quotient mantissa, u1.12
   localparam int unsigned RATIO_FRAC = 12;
@@ -315,6 +316,8 @@ package mrc_pkg;
     logic [GEN_W-1:0] gen;
     logic commit;  // the frame end carried the stream's pending commit
     logic signed [FBITS_W-1:0] bits;  // the frame's bits, exact or estimated
+    logic xoff_valid;  // the fit asks for a new model offset
+    logic signed [XOFF_W-1:0] xoff;
   } mrc_job_t;
 
   // closing-slot totals from mrc_ledger to mrc_fit

@@ -44,17 +44,13 @@ module mrc_fit_checker
     input logic                                        start_level_write
 );
 
-  // Assertions start one cycle after reset release, because at the release
-  // edge the sampled values still come from reset.
   logic armed_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-    end else begin
-      armed_q <= 1'b1;
-    end
-  end
+  mrc_checker_arm u_arm (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .armed_q(armed_q)
+  );
 
   localparam int unsigned ORDER_DEPTH = 256;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
@@ -162,6 +158,18 @@ module mrc_fit_checker
     $error(
         "mrc_fit_checker: job of stream %0d handed off with a wrong frame, gen, kind or commit",
         fit_alloc_job.stream
+    );
+
+  // An offset comes only with a frame job and within the clamp of 4 * 4096.
+  a_handoff_offset :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      handoff && fit_alloc_job.xoff_valid |-> fit_alloc_job.kind == JOB_FRAME &&
+      fit_alloc_job.xoff >= -16384 && fit_alloc_job.xoff <= 16384)
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d handed off with offset %0d",
+        fit_alloc_job.stream,
+        fit_alloc_job.xoff
     );
 
   a_drop_is_stale :
