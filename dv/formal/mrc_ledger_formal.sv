@@ -5,9 +5,9 @@ module mrc_ledger_formal
     parameter int unsigned NUM_PORTS         = 2,
     parameter int unsigned NUM_STREAMS       = 4,
     parameter int unsigned LEDGER_DEPTH      = 4,
-    parameter int unsigned WRITEBACK_LATENCY = BLK_LATENCY,  // issue to writeback
     parameter bit          CHECK_ENTRIES     = 1'b1,         // pool and shadow assertions
-    parameter bit          CHECK_BALANCE     = 1'b1          // a_inflight_balance
+    parameter bit          CHECK_BALANCE     = 1'b1,         // a_inflight_balance
+    parameter bit          CHECK_INVARIANTS  = 1'b1          // invariants for induction
 ) (
     input logic clk,
 
@@ -36,6 +36,9 @@ module mrc_ledger_formal
     input mrc_ledger_cfg_t                   setup_cfg,
     input logic            [     PORT_W-1:0] setup_port,
     input logic            [NUM_STREAMS-1:0] flush,
+    input logic                              wb_valid,
+    input logic            [     PORT_W-1:0] wb_port,
+    input logic [$clog2(LEDGER_DEPTH)-1:0]   wb_entry,
     input logic                              fe_valid,
     input logic            [NUM_STREAMS-1:0] fe_mask
 );
@@ -43,7 +46,6 @@ module mrc_ledger_formal
   localparam int unsigned INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned ENTRY_W = $clog2(LEDGER_DEPTH);
   localparam int unsigned HOLD_W = $clog2(ISSUE_INTERVAL);
-  localparam int unsigned LINE_DEPTH = WRITEBACK_LATENCY + 1;  // take to writeback
   localparam int unsigned SETTLE_CYCLES = 3;  // writeback to the earliest frame end after its response
 
   typedef struct packed {
@@ -63,9 +65,10 @@ module mrc_ledger_formal
   } flight_t;
 
   // RESET AND TIME
+  // The first cycle is in reset, every later one out of it. The assertions
+  // hold in reset as well, so they are checked from the first cycle.
   logic reset_done_q = 1'b0;
   logic rst_n;
-  logic armed_q;
   logic [TIME_W-1:0] timestamp_q;
   logic [CYCLES_W-1:0] fb_timeout_q;  // free constants
   logic [CYCLES_W-1:0] guard_q;
@@ -80,10 +83,8 @@ module mrc_ledger_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_q     <= 1'b0;
       timestamp_q <= '0;
     end else begin
-      armed_q     <= 1'b1;
       timestamp_q <= timestamp_q + 1'b1;
     end
   end
@@ -272,18 +273,18 @@ module mrc_ledger_formal
 
   // TAKES AND WRITEBACKS
   // The arbiter takes the offered entry of one port at a time, at most once
-  // every ISSUE_INTERVAL cycles, and the block pipeline writes the entry back
-  // WRITEBACK_LATENCY cycles after the issue that follows the take. The pool
-  // and counters do not depend on that latency, so a short one reaches
-  // retire and reuse in fewer steps.
+  // every ISSUE_INTERVAL cycles, and issues it in the next cycle. The block
+  // pipeline writes back any issued entry at least one cycle after its
+  // issue, at most one per cycle and in any order. The fixed latency of the
+  // real pipeline is one such schedule.
   logic [HOLD_W-1:0] hold_q;
-  flight_t [LINE_DEPTH-1:0] line_q;
+  flight_t issue_q;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] pending_q;  // issued or about to be, not written back
   record_t record_table_q[NUM_PORTS][LEDGER_DEPTH];
   record_t take_record;
   record_t issue_record;
   record_t wb_record;
   logic [ENTRY_W-1:0] take_entry;
-  flight_t wb_flight;
 
   assign take_entry = ENTRY_W'(ledger_arb_free_tag[take_port].index);
   assign take_record = '{
@@ -305,19 +306,29 @@ module mrc_ledger_formal
       active_q[take_index] && bound_port_q[take_index] == take_port &&
       !stream_fe[take_index]));
 
+  a_env_wb :
+  assume property (@(posedge clk) !wb_valid || (32'(wb_port) < NUM_PORTS &&
+      pending_q[wb_port][wb_entry] &&
+      !(issue_q.valid && issue_q.port == wb_port && issue_q.entry == wb_entry)));
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_take
     assign arb_ledger_take[port] = take_valid && take_port == PORT_W'(port);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= '0;
-      line_q <= '0;
+      hold_q    <= '0;
+      issue_q   <= '0;
+      pending_q <= '0;
     end else begin
-      hold_q <= take_valid ? HOLD_W'(ISSUE_INTERVAL - 1) : hold_q - HOLD_W'(hold_q != '0);
-      line_q <= {
-        line_q[LINE_DEPTH-2:0], flight_t'{valid: take_valid, port: take_port, entry: take_entry}
-      };
+      hold_q  <= take_valid ? HOLD_W'(ISSUE_INTERVAL - 1) : hold_q - HOLD_W'(hold_q != '0);
+      issue_q <= '{valid: take_valid, port: take_port, entry: take_entry};
+      if (wb_valid) begin
+        pending_q[wb_port][wb_entry] <= 1'b0;
+      end
+      if (take_valid) begin
+        pending_q[take_port][take_entry] <= 1'b1;
+      end
     end
   end
 
@@ -327,13 +338,13 @@ module mrc_ledger_formal
     end
   end
 
-  assign issue_record = record_table_q[line_q[0].port][line_q[0].entry];
-  assign arb_blk_issue_valid = line_q[0].valid;
+  assign issue_record = record_table_q[issue_q.port][issue_q.entry];
+  assign arb_blk_issue_valid = issue_q.valid;
 
   always_comb begin
     arb_blk_issue = '0;
-    arb_blk_issue.port = line_q[0].port;
-    arb_blk_issue.tag = '{reuse: issue_record.reuse, index: TAG_INDEX_W'(line_q[0].entry)};
+    arb_blk_issue.port = issue_q.port;
+    arb_blk_issue.tag = '{reuse: issue_record.reuse, index: TAG_INDEX_W'(issue_q.entry)};
     arb_blk_issue.req.stream = issue_record.stream;
     arb_blk_issue.req.frame = issue_record.frame;
     arb_blk_issue.req.block = issue_record.block;
@@ -341,14 +352,13 @@ module mrc_ledger_formal
     arb_blk_issue.gate = issue_record.served ? STATUS_OK : STATUS_INACTIVE;
   end
 
-  assign wb_flight = line_q[LINE_DEPTH-1];
-  assign wb_record = record_table_q[wb_flight.port][wb_flight.entry];
-  assign blk_ledger_wb_valid = wb_flight.valid;
+  assign wb_record = record_table_q[wb_port][wb_entry];
+  assign blk_ledger_wb_valid = wb_valid;
 
   always_comb begin
     blk_ledger_wb = '{
-        port: wb_flight.port,
-        tag: '{reuse: wb_record.reuse, index: TAG_INDEX_W'(wb_flight.entry)},
+        port: wb_port,
+        tag: '{reuse: wb_record.reuse, index: TAG_INDEX_W'(wb_entry)},
         stream: wb_record.stream,
         gen: wb_record.gen,
         frame: wb_record.frame,
@@ -421,8 +431,7 @@ module mrc_ledger_formal
 
       assign entry_record = record_table_q[port][entry];
       assign entry_take = arb_ledger_take[port] && take_entry == ENTRY_W'(entry);
-      assign entry_fill = blk_ledger_wb_valid && wb_flight.port == PORT_W'(port) &&
-          wb_flight.entry == ENTRY_W'(entry);
+      assign entry_fill = wb_valid && wb_port == PORT_W'(port) && wb_entry == ENTRY_W'(entry);
       assign entry_retire = retire_expected[port] && retire_entry[port] == ENTRY_W'(entry);
       assign entry_setup = setup_valid && setup_cfg.stream == entry_record.stream;
       assign slot_timed_out[port][entry] = 32'(entry_record.stream) < NUM_STREAMS &&
@@ -487,24 +496,133 @@ module mrc_ledger_formal
 
     if (CHECK_ENTRIES) begin : g_check
       a_offer_free :
-      assert property (@(posedge clk) !armed_q || !ledger_arb_free_valid[port] ||
+      assert property (@(posedge clk) !ledger_arb_free_valid[port] ||
         (offer_in_range && !shadow_live_q[port][offer_entry]));
 
       a_reuse_advances :
-      assert property (@(posedge clk) !armed_q || !ledger_arb_free_valid[port] ||
+      assert property (@(posedge clk) !ledger_arb_free_valid[port] ||
         ledger_arb_free_tag[port].reuse == shadow_reuse_q[port][offer_entry] + 1'b1);
 
       a_live_kept :
-      assert property (@(posedge clk) !armed_q || design_live == shadow_live_q[port]);
+      assert property (@(posedge clk) design_live == shadow_live_q[port]);
 
       a_retire_exact :
-      assert property (@(posedge clk) !armed_q ||
+      assert property (@(posedge clk)
         u_ledger.g_port[port].u_pool.match_hit_s2 == retire_expected[port]);
 
       a_offer_progress :
-      assert property (@(posedge clk) !armed_q || !free_any_q2 || take_q1 ||
+      assert property (@(posedge clk) !free_any_q2 || take_q1 ||
         ledger_arb_free_valid[port]);
     end
+
+    // POOL INVARIANTS
+    // The pool's flags, feedback stages and RAM rows agree with the shadow.
+    // These make the entry properties provable by induction.
+    logic [LEDGER_DEPTH-1:0] ram_ok;
+    logic fb_stages_ok;
+
+    for (genvar entry = 0; entry < LEDGER_DEPTH; entry++) begin : g_ram
+      record_t record;
+
+      assign record = record_table_q[port][entry];
+      assign ram_ok[entry] = !shadow_filled_q[port][entry] ||
+          u_ledger.g_port[port].u_pool.u_pool_ram.g_row[0].g_column[0].u_macro.row_q[entry] ==
+          {record.stream, record.gen, record.frame, record.block, record.alloc, !record.served};
+    end
+
+    // A feedback in its first stage sees a written entry as written before
+    // acceptance unless the writeback came in the acceptance cycle. In its
+    // second stage the pool has read the entry's row unless it was written
+    // late.
+    logic [ENTRY_W-1:0] stage1_entry;
+    logic stage1_in_range;
+    logic stage1_ok;
+    logic stage2_ok;
+    record_t stage2_record;
+
+    assign stage1_entry = ENTRY_W'(fb_q1[port].tag.index);
+    assign stage1_in_range = 32'(fb_q1[port].tag.index) < LEDGER_DEPTH;
+    assign stage1_ok = !fb_valid_q1[port] || !stage1_in_range ||
+        (shadow_filled_q[port][stage1_entry] ? fb_written_q1[port] ==
+         !(u_ledger.g_port[port].u_pool.wb_valid_q &&
+           u_ledger.g_port[port].u_pool.wb_index_q == fb_q1[port].tag.index) :
+         (!fb_written_q1[port] || (issue_q.valid && issue_q.port == PORT_W'(port) &&
+                                   issue_q.entry == stage1_entry)));
+
+    assign stage2_record = record_table_q[port][retire_entry[port]];
+    assign stage2_ok = !fb_valid_q2[port] || (u_ledger.g_port[port].u_pool.fb_in_range_q2 ==
+        retire_in_range && (u_ledger.g_port[port].u_pool.written_late_q2 ||
+        !(u_ledger.g_port[port].u_pool.wb_valid_q &&
+          u_ledger.g_port[port].u_pool.wb_index_q == fb_q2[port].tag.index)) &&
+        (!retire_in_range || !shadow_live_q[port][retire_entry[port]] ||
+        !shadow_filled_q[port][retire_entry[port]] ||
+        (u_ledger.g_port[port].u_pool.written_late_q2 == !fb_written_q2[port] &&
+         (!fb_written_q2[port] || u_ledger.g_port[port].u_pool.entry_s2 == {stage2_record.stream,
+          stage2_record.gen, stage2_record.frame, stage2_record.block, stage2_record.alloc,
+          !stage2_record.served}))));
+
+    assign fb_stages_ok =
+        u_ledger.g_port[port].u_pool.fb_valid_q1 == fb_valid_q1[port] &&
+        u_ledger.g_port[port].u_pool.fb_valid_q2 == fb_valid_q2[port] &&
+        (!fb_valid_q1[port] || u_ledger.g_port[port].u_pool.fb_q1 == fb_q1[port]) &&
+        (!fb_valid_q2[port] || u_ledger.g_port[port].u_pool.fb_q2 == fb_q2[port]) &&
+        (!u_ledger.g_port[port].u_pool.wb_valid_q ||
+         32'(u_ledger.g_port[port].u_pool.wb_index_q) < LEDGER_DEPTH) && stage1_ok && stage2_ok;
+
+    if (CHECK_ENTRIES && CHECK_INVARIANTS) begin : g_invariant
+      a_pool_flags :
+      assert property (@(posedge clk)
+        (u_ledger.g_port[port].u_pool.entry_filled_q == shadow_filled_q[port] &&
+         u_ledger.g_port[port].u_pool.entry_reuse_q == shadow_reuse_q[port]));
+
+      a_pool_ram :
+      assert property (@(posedge clk) &ram_ok);
+
+      a_pool_pick :
+      assert property (@(posedge clk)
+        take_q1 == u_ledger.g_port[port].u_pool.take_q &&
+        (!free_any_q1 || (!take_q1 && !(&shadow_live_q[port]) &&
+                          u_ledger.g_port[port].u_pool.group_any_q[0])) &&
+        (!u_ledger.g_port[port].u_pool.group_any_q[0] ||
+         (32'(u_ledger.g_port[port].u_pool.group_offset_q[0]) < LEDGER_DEPTH &&
+          (take_q1 || !shadow_live_q[port][ENTRY_W'(u_ledger.g_port[port].u_pool.group_offset_q[0])]))));
+
+      a_pool_feedback :
+      assert property (@(posedge clk) fb_stages_ok);
+    end
+  end
+
+  // An entry waiting for its writeback is live and not yet written, and
+  // the issue register holds one of them. A stream of the build has one
+  // such entry exactly while it is marked as in the block pipeline.
+  logic pending_ok;
+  logic [NUM_STREAMS-1:0][3:0] stream_pending;
+
+  always_comb begin
+    pending_ok = !issue_q.valid || (32'(issue_q.port) < NUM_PORTS &&
+        pending_q[issue_q.port][issue_q.entry]);
+    stream_pending = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        if (pending_q[port][entry] &&
+            (!shadow_live_q[port][entry] || shadow_filled_q[port][entry])) begin
+          pending_ok = 1'b0;
+        end
+        if (pending_q[port][entry] && 32'(record_table_q[port][entry].stream) < NUM_STREAMS) begin
+          stream_pending[INDEX_W'(record_table_q[port][entry].stream)] += 4'd1;
+        end
+      end
+    end
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (stream_pending[stream] != 4'(in_blk_q[stream])) begin
+        pending_ok = 1'b0;
+      end
+    end
+  end
+
+  if (CHECK_ENTRIES && CHECK_INVARIANTS) begin : g_pending_check
+    a_pending_entries :
+    assert property (@(posedge clk) pending_ok);
   end
 
   // STREAM BALANCE
@@ -572,8 +690,462 @@ module mrc_ledger_formal
 
   if (CHECK_BALANCE) begin : g_check
     a_inflight_balance :
-    assert property (@(posedge clk) !armed_q || !balance_ready_q[watch_stream_q] ||
+    assert property (@(posedge clk) !balance_ready_q[watch_stream_q] ||
         design_inflight == expected_inflight);
+  end
+
+  // BALANCE INVARIANTS
+  // The in-flight total is the sum of what the stream's two frame slots owe,
+  // and a slot that has not timed out owes exactly the allocation of its
+  // counted entries. A slot that expired with blocks outstanding has its
+  // timeout on the way. These make the balance provable by induction.
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] counted;
+  logic [1:0][FBITS_W-1:0] slot_owed;
+  logic [1:0][BLOCK_W-1:0] slot_blocks;
+  logic [FBITS_W-1:0] slots_owed;
+  logic [NUM_STREAMS-1:0][1:0] timer_pending;
+  logic [NUM_STREAMS-1:0] timer_armed;
+  logic watch_current;
+  logic watch_closing;
+  logic entries_held;
+  logic entries_owned;
+  logic entries_current;
+  logic generation_kept;
+  logic [NUM_STREAMS-1:0] setup_q;
+  logic settled;  // set up before the last cycle and not flushed
+  logic fresh;
+  logic pending_current;
+
+  logic [NUM_PORTS-1:0] pool_wb_valid;
+  logic [NUM_PORTS-1:0][ENTRY_W-1:0] pool_wb_entry;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pool_wb
+    assign pool_wb_valid[port] = u_ledger.g_port[port].u_pool.wb_valid_q;
+    assign pool_wb_entry[port] = ENTRY_W'(u_ledger.g_port[port].u_pool.wb_index_q);
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_timer
+    assign timer_pending[stream] = u_ledger.g_stream[stream].u_stream.timer_pending_q;
+    assign timer_armed[stream] = u_ledger.g_stream[stream].u_stream.timer_armed_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_q <= '0;
+    end else begin
+      setup_q <= stream_setup;
+    end
+  end
+
+  assign settled = balance_on_q[watch_stream_q] && !setup_q[watch_stream_q];
+  assign watch_current = u_ledger.stream_current[watch_stream_q];
+  assign watch_closing = !watch_current;
+
+  // Every live served entry of a settled stream was taken since its setup,
+  // on its bound port and with its generation, and one whose frame timed
+  // out is no longer in an open frame. A written one belongs to its own
+  // port once the ledger has taken its writeback, and a counted one is in
+  // the slot of its frame. This holds for the shadow flags and for their
+  // copies of one cycle before, and the copies give the slot totals.
+  logic [1:0][NUM_PORTS-1:0][LEDGER_DEPTH-1:0] view_live;
+  logic [1:0][NUM_PORTS-1:0][LEDGER_DEPTH-1:0] view_filled;
+  logic [1:0][NUM_PORTS-1:0][LEDGER_DEPTH-1:0] view_current;
+
+  assign view_live = {balance_live_q, shadow_live_q};
+  assign view_filled = {balance_filled_q, shadow_filled_q};
+  assign view_current = {balance_current_q, shadow_current_q};
+
+  always_comb begin
+    slot_owed       = '0;
+    slot_blocks     = '0;
+    entries_held    = 1'b1;
+    entries_owned   = 1'b1;
+    entries_current = 1'b1;
+    for (int view = 0; view < 2; view++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+          automatic record_t record = record_table_q[port][entry];
+          automatic logic mine = view_live[view][port][entry] && record.served &&
+              record.stream == STREAM_W'(watch_stream_q);
+          automatic logic written = mine && view_filled[view][port][entry];
+          automatic logic owner_known = view == 1 || !(u_ledger.served_wb_valid_q &&
+              u_ledger.served_wb_q.port == PORT_W'(port) && pool_wb_entry[port] == ENTRY_W'(entry));
+          automatic logic slot_holds =
+              u_ledger.slot_valid[watch_stream_q][record.frame[0]] &&
+              u_ledger.slot_frame[watch_stream_q][record.frame[0]] == record.frame;
+
+          if (view == 1) begin
+            counted[port][entry] = written && view_current[view][port][entry] &&
+                !shadow_expired_q[port][entry];
+          end
+          if (mine && (record.gen != stream_gen_q[watch_stream_q] ||
+                       PORT_W'(port) != bound_port_q[watch_stream_q] ||
+                       (shadow_expired_q[port][entry] && slot_holds &&
+                        !u_ledger.slot_timed_out[watch_stream_q][record.frame[0]]))) begin
+            entries_current = 1'b0;
+          end
+          if (written && !view_current[view][port][entry]) begin
+            entries_current = 1'b0;
+          end
+          if (written && owner_known && u_ledger.stream_owner[watch_stream_q] != PORT_W'(port)) begin
+            entries_owned = 1'b0;
+          end
+          if (written && !shadow_expired_q[port][entry] && !slot_holds) begin
+            entries_held = 1'b0;
+          end
+        end
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        if (counted[port][entry]) begin
+          slot_owed[record_table_q[port][entry].frame[0]] += FBITS_W'(record_table_q[port][entry].alloc);
+          slot_blocks[record_table_q[port][entry].frame[0]] += BLOCK_W'(1);
+        end
+      end
+    end
+  end
+
+  // Retires of the cycle before, which the ledger counts now
+  logic [NUM_PORTS-1:0] retired_q;
+  logic [NUM_PORTS-1:0][ENTRY_W-1:0] retired_entry_q;
+  logic retire_counted_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= '0;
+    end else begin
+      retired_q <= retire_expected;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retired_entry_q <= retire_entry;
+  end
+
+  always_comb begin
+    automatic logic [1:0] hits = '0;
+    retire_counted_ok = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic record_t record = record_table_q[port][retired_entry_q[port]];
+      if (retired_q[port] && counted[port][retired_entry_q[port]]) begin
+        hits += 2'd1;
+        if (u_ledger.fb_slot_hit_s3[watch_stream_q] != 2'(1 << record.frame[0]) ||
+            u_ledger.fb_alloc_s3[watch_stream_q] != record.alloc) begin
+          if (!u_ledger.slot_expired[watch_stream_q][record.frame[0]] ||
+              !(u_ledger.slot_timed_out[watch_stream_q][record.frame[0]] ||
+                timer_pending[watch_stream_q][1]) ||
+              u_ledger.fb_slot_hit_s3[watch_stream_q] != '0) begin
+            retire_counted_ok = 1'b0;
+          end
+        end
+      end
+    end
+    if (u_ledger.fb_slot_hit_s3[watch_stream_q] != '0 && hits != 2'd1) begin
+      retire_counted_ok = 1'b0;
+    end
+  end
+
+  // The copies of one cycle before differ from the shadow flags only where
+  // a take, retire, writeback or setup came in that cycle, and an entry is
+  // current only once written.
+  logic copies_ok;
+  logic setup_valid_q;
+  logic [STREAM_W-1:0] setup_stream_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_valid_q <= 1'b0;
+    end else begin
+      setup_valid_q <= setup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    setup_stream_q <= setup_cfg.stream;
+  end
+
+  always_comb begin
+    copies_ok = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        automatic logic taken = issue_q.valid && issue_q.port == PORT_W'(port) &&
+            issue_q.entry == ENTRY_W'(entry);
+        automatic logic written = pool_wb_valid[port] && pool_wb_entry[port] == ENTRY_W'(entry);
+        automatic logic retired = retired_q[port] && retired_entry_q[port] == ENTRY_W'(entry);
+        automatic logic set_up = setup_valid_q &&
+            setup_stream_q == record_table_q[port][entry].stream;
+        if (balance_live_q[port][entry] != shadow_live_q[port][entry] &&
+            !(balance_live_q[port][entry] ? retired : taken)) begin
+          copies_ok = 1'b0;
+        end
+        if (balance_filled_q[port][entry] != shadow_filled_q[port][entry] &&
+            !(balance_filled_q[port][entry] ? taken : written)) begin
+          copies_ok = 1'b0;
+        end
+        if (balance_current_q[port][entry] != shadow_current_q[port][entry] &&
+            !(balance_current_q[port][entry] ? (taken || set_up) : written)) begin
+          copies_ok = 1'b0;
+        end
+        if ((!shadow_filled_q[port][entry] && shadow_current_q[port][entry]) ||
+            (!balance_filled_q[port][entry] && balance_current_q[port][entry]) ||
+            (taken && (balance_live_q[port][entry] || !shadow_live_q[port][entry] ||
+                       shadow_filled_q[port][entry])) ||
+            (retired && (!balance_live_q[port][entry] || shadow_live_q[port][entry])) ||
+            (written && (balance_filled_q[port][entry] || !shadow_filled_q[port][entry] ||
+                         balance_current_q[port][entry] || !shadow_current_q[port][entry]))) begin
+          copies_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The ledger's copies of the generation trail the stream's own by one
+  // cycle, and by two for feedback in its second stage. A stream stays
+  // inactive for a while after its flush.
+  always_comb begin
+    generation_kept = 1'b1;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (flush_age_q[stream] == '0 ||
+          (flush_age_q[stream] <= CYCLES_W'(2) && active_q[stream]) ||
+          u_ledger.gen_q[stream] !=
+          stream_gen_q[stream] - GEN_W'(flush_age_q[stream] == CYCLES_W'(1))) begin
+        generation_kept = 1'b0;
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (fb_valid_q2[port] && 32'(fb_q2[port].stream) < NUM_STREAMS &&
+          u_ledger.gen_accept_s2[port] != stream_gen_q[INDEX_W'(fb_q2[port].stream)] -
+          GEN_W'(flush_age_q[INDEX_W'(fb_q2[port].stream)] <= CYCLES_W'(2))) begin
+        generation_kept = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    slots_owed = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!u_ledger.slot_timed_out[watch_stream_q][slot]) begin
+        slots_owed += u_ledger.slot_out_alloc[watch_stream_q][slot];
+      end
+    end
+  end
+
+  // A stream is set up again only once none of its served entries is live,
+  // and a frame end never opens a frame number that a live served entry of
+  // the stream still carries. The RTL does not ensure either yet: an entry
+  // lives until its feedback comes, so one that outlives eight flushes or
+  // 65,536 frames can match its stream's generation or frame again. The
+  // stale flag of the interface specification (section "Flush") removes the
+  // first case, and the entry age (section "Entry age") bounds the second.
+  // Only the balance needs these assumptions.
+  logic [NUM_STREAMS-1:0] frame_unused;  // no live served entry carries the current frame
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_no_alias
+    logic clean;
+    logic new_frame;
+
+    always_comb begin
+      clean = 1'b1;
+      new_frame = 1'b1;
+      frame_unused[stream] = 1'b1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+          if (shadow_live_q[port][entry] && record_table_q[port][entry].served &&
+              record_table_q[port][entry].stream == STREAM_W'(stream)) begin
+            clean = 1'b0;
+            if (record_table_q[port][entry].frame == stream_frame_q[stream] + 1'b1) begin
+              new_frame = 1'b0;
+            end
+            if (record_table_q[port][entry].frame == stream_frame_q[stream]) begin
+              frame_unused[stream] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    if (CHECK_BALANCE) begin : g_assume
+      a_env_setup_clean :
+      assume property (@(posedge clk) !stream_setup[stream] || clean);
+
+      a_env_fe_new_frame :
+      assume property (@(posedge clk) !stream_fe[stream] || new_frame);
+    end
+  end
+
+  // In the cycle after a setup the stream starts from nothing: no served
+  // entry is live, its totals, slots and timer are clear, and no frame end,
+  // counted feedback or served writeback is on its way.
+  always_comb begin
+    fresh = stream_frame_q[watch_stream_q] == '0 && !fe_seen_q[watch_stream_q] &&
+        u_ledger.stream_alloc_total[watch_stream_q] == '0 &&
+        u_ledger.stream_sample[watch_stream_q].fb_alloc_total == '0 && !watch_current &&
+        u_ledger.slot_valid[watch_stream_q] == 2'b01 &&
+        u_ledger.slot_frame[watch_stream_q][0] == '0 &&
+        u_ledger.slot_expired[watch_stream_q] == '0 &&
+        u_ledger.slot_timed_out[watch_stream_q] == '0 &&
+        u_ledger.slot_outstanding[watch_stream_q] == '0 &&
+        u_ledger.slot_out_alloc[watch_stream_q] == '0 && !timer_armed[watch_stream_q] &&
+        timer_pending[watch_stream_q] == '0 && !u_ledger.fe_apply[watch_stream_q] &&
+        u_ledger.fb_slot_hit_s3[watch_stream_q] == '0 && !(u_ledger.served_wb_valid_q &&
+        u_ledger.served_wb_q.stream == STREAM_W'(watch_stream_q));
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        if (shadow_live_q[port][entry] && record_table_q[port][entry].served &&
+            record_table_q[port][entry].stream == STREAM_W'(watch_stream_q)) begin
+          fresh = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A served writeback of the cycle before, and only that, waits in the
+  // ledger's register while the stream's
+  // frame end is held back by the settle count, and a frame end in the
+  // ledger's register was taken in the cycle before, with no request of the
+  // stream in the block pipeline, the slot it reopens done and no live
+  // served entry of the frame it opens.
+  logic served_wb_ok;
+  logic fe_register_ok;
+
+  assign served_wb_ok = !u_ledger.served_wb_valid_q ||
+      (32'(u_ledger.served_wb_q.port) < NUM_PORTS &&
+       pool_wb_valid[u_ledger.served_wb_q.port] &&
+       record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].stream ==
+       u_ledger.served_wb_q.stream &&
+       record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].served &&
+       record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].alloc ==
+       u_ledger.served_wb_q.alloc &&
+       record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].frame[0] ==
+       u_ledger.served_wb_q.slot &&
+       (32'(u_ledger.served_wb_q.stream) >= NUM_STREAMS ||
+        (settle_q[INDEX_W'(u_ledger.served_wb_q.stream)] == 2'(SETTLE_CYCLES) &&
+         record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].frame ==
+         stream_frame_q[INDEX_W'(u_ledger.served_wb_q.stream)])));
+
+  always_comb begin
+    fe_register_ok = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (pool_wb_valid[port] && (!shadow_live_q[port][pool_wb_entry[port]] ||
+          !shadow_filled_q[port][pool_wb_entry[port]] ||
+          (record_table_q[port][pool_wb_entry[port]].served &&
+           !(u_ledger.served_wb_valid_q && u_ledger.served_wb_q.port == PORT_W'(port))))) begin
+        fe_register_ok = 1'b0;
+      end
+    end
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (u_ledger.fe_apply[stream] && (!fe_seen_q[stream] || fe_age_q[stream] != CYCLES_W'(1) ||
+          in_blk_q[stream] || settle_q[stream] != '0 || !frame_unused[stream] ||
+          (u_ledger.slot_valid[stream][!u_ledger.stream_current[stream]] &&
+           !u_ledger.slot_done[stream][!u_ledger.stream_current[stream]]))) begin
+        fe_register_ok = 1'b0;
+      end
+    end
+  end
+
+  // A served request waiting for its writeback belongs to its stream's
+  // current frame and bound port, and to its generation while the stream is
+  // active.
+  always_comb begin
+    pending_current = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        automatic record_t record = record_table_q[port][entry];
+        automatic logic [INDEX_W-1:0] index = INDEX_W'(record.stream);
+        if (pending_q[port][entry] && record.served && (32'(record.stream) >= NUM_STREAMS ||
+            !in_blk_q[index] || PORT_W'(port) != bound_port_q[index] ||
+            record.frame != stream_frame_q[index] ||
+            (active_q[index] && record.gen != stream_gen_q[index]))) begin
+          pending_current = 1'b0;
+        end
+      end
+    end
+  end
+
+  if (CHECK_BALANCE && CHECK_INVARIANTS) begin : g_balance_invariant
+    a_balance_on :
+    assert property (@(posedge clk) balance_on_q == active_q && served_wb_ok && fe_register_ok);
+
+    a_setup_fresh :
+    assert property (@(posedge clk) !setup_q[watch_stream_q] || fresh);
+
+    a_inflight_slots :
+    assert property (@(posedge clk) !settled ||
+        design_inflight == slots_owed);
+
+    a_slot_owed :
+    assert property (@(posedge clk) !settled ||
+        ((u_ledger.slot_timed_out[watch_stream_q][0] ||
+          (u_ledger.slot_out_alloc[watch_stream_q][0] == slot_owed[0] &&
+           u_ledger.slot_outstanding[watch_stream_q][0] == slot_blocks[0])) &&
+         (u_ledger.slot_timed_out[watch_stream_q][1] ||
+          (u_ledger.slot_out_alloc[watch_stream_q][1] == slot_owed[1] &&
+           u_ledger.slot_outstanding[watch_stream_q][1] == slot_blocks[1]))));
+
+    a_entries_held :
+    assert property (@(posedge clk) !settled ||
+        (entries_held && entries_owned && entries_current));
+
+    a_generation_kept :
+    assert property (@(posedge clk) !reset_done_q || generation_kept);
+
+    a_current_slot :
+    assert property (@(posedge clk) !settled ||
+        (!u_ledger.slot_expired[watch_stream_q][watch_current] &&
+         !u_ledger.slot_timed_out[watch_stream_q][watch_current] &&
+         u_ledger.slot_valid[watch_stream_q][watch_current] &&
+         (u_ledger.fe_apply[watch_stream_q] ?
+          (watch_current != stream_frame_q[watch_stream_q][0] &&
+           u_ledger.slot_frame[watch_stream_q][watch_current] ==
+           stream_frame_q[watch_stream_q] - 1'b1) :
+          (watch_current == stream_frame_q[watch_stream_q][0] &&
+           u_ledger.slot_frame[watch_stream_q][watch_current] == stream_frame_q[watch_stream_q]))));
+
+    a_expired_slot :
+    assert property (@(posedge clk) !settled ||
+        !u_ledger.slot_expired[watch_stream_q][watch_closing] ||
+        u_ledger.slot_timed_out[watch_stream_q][watch_closing] ||
+        u_ledger.slot_outstanding[watch_stream_q][watch_closing] == '0 ||
+        timer_pending[watch_stream_q] != '0);
+
+    // A slot times out only after it expires. An armed timer has not expired
+    // its slot yet, and the one pending timeout belongs to an expired slot
+    // that has not timed out.
+    a_timer_state :
+    assert property (@(posedge clk) !settled ||
+        ((u_ledger.slot_timed_out[watch_stream_q] & ~u_ledger.slot_expired[watch_stream_q]) == '0 &&
+         timer_pending[watch_stream_q] != 2'b11 &&
+         (!timer_armed[watch_stream_q] || (timer_pending[watch_stream_q] == '0 &&
+          !u_ledger.slot_expired[watch_stream_q][watch_closing] &&
+          !u_ledger.slot_timed_out[watch_stream_q][watch_closing])) &&
+         (timer_pending[watch_stream_q] == '0 ||
+          (u_ledger.slot_expired[watch_stream_q][watch_closing] &&
+           !u_ledger.slot_timed_out[watch_stream_q][watch_closing]))));
+
+    // Feedback counted in the cycle before hits one slot, carries no
+    // allocation when there is none, and never lands on a slot that has
+    // timed out, times out now or that a frame end reopens.
+    a_counted_feedback :
+    assert property (@(posedge clk) !settled ||
+        ((u_ledger.fb_slot_hit_s3[watch_stream_q] != '0 || u_ledger.fb_alloc_s3[watch_stream_q] == '0) &&
+         u_ledger.fb_slot_hit_s3[watch_stream_q] != 2'b11 &&
+         (u_ledger.fb_slot_hit_s3[watch_stream_q] & u_ledger.slot_timed_out[watch_stream_q]) == '0 &&
+         !((u_ledger.fe_apply[watch_stream_q] || timer_pending[watch_stream_q][1]) &&
+           u_ledger.fb_slot_hit_s3[watch_stream_q][watch_closing])));
+
+    // A feedback counted in the cycle before is the retire of one counted
+    // entry of the stream, and the retire of a counted entry is counted
+    // unless its slot had expired, and then the timeout fires now at the
+    // latest.
+    a_counted_retire :
+    assert property (@(posedge clk) !settled || retire_counted_ok);
+
+    a_flag_copies :
+    assert property (@(posedge clk) copies_ok);
+
+    a_pending_current :
+    assert property (@(posedge clk) pending_current);
   end
 
 endmodule
