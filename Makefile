@@ -208,10 +208,10 @@ mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 # when another fails, and the table of results is printed at the end.
 FORMAL_DIR := $(abspath $(BUILD_DIR)/formal)
 FORMAL_JOBS ?= 2
-FORMAL_TASKS := mrc_ledger.balance_deep mrc_arb.short mrc_ledger.balance mrc_arb.bmc \
-  mrc_ledger.entries mrc_ledger.bmc
+FORMAL_TASKS := mrc_ledger.balance_deep mrc_ledger.balance mrc_arb.prove mrc_ledger.entries
 formal_targets := $(addprefix formal-,$(FORMAL_TASKS))
-formal_run = cd dv/formal && sby -f -d $(FORMAL_DIR)/$(1)_$(2) $(1).sby $(2)
+# abc can hang when TERM is unset and TMPDIR is long, as on a CI machine.
+formal_run = cd dv/formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$(1)_$(2) $(1).sby $(2)
 
 .PHONY: $(formal_targets) formal-summary
 
@@ -232,14 +232,15 @@ $(formal_targets): formal-%:
 
 # A task that left no status file did not finish and shows as MISSING.
 formal-summary:
-	@printf '%-24s %-6s %-10s %s\n' task depth result seconds
+	@printf '%-24s %-6s %-6s %-10s %s\n' task mode depth result seconds
 	@for task in $(subst .,_,$(FORMAL_TASKS)); do \
 	  dir=$(FORMAL_DIR)/$$task; \
 	  result=MISSING; \
 	  [ -f $$dir/status ] && read -r result code cpu < $$dir/status; \
+	  mode=$$(sed -n 's/^mode //p' $$dir/config.sby 2>/dev/null); \
 	  depth=$$(sed -n 's/^depth //p' $$dir/config.sby 2>/dev/null); \
 	  wall=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null); \
-	  printf '%-24s %-6s %-10s %s\n' $$task "$$depth" $$result "$$wall"; \
+	  printf '%-24s %-6s %-6s %-10s %s\n' $$task "$$mode" "$$depth" $$result "$$wall"; \
 	done
 
 clean:
