@@ -391,6 +391,28 @@ Not yet checked
   request FIFO on every port (``full_fifos``) and of a request in the cycle of
   a CTRL write (``ctrl_meetings``) are in the list.
 
+Formal proofs
+-------------
+
+``make formal`` proves the ordering, ownership and progress rules of the
+arbiter and the ledger with SymbiYosys at two ports and four streams, each
+unit in a harness that stands in for its neighbours. The note "Formal proofs"
+beside the harnesses lists every property, environment rule, invariant and
+depth, and pairs each assertion with its twin in the bound checkers, which
+run in ``make test``.
+
+* The arbiter's properties (answers once and in order, tags, occupancy bounds
+  and the issue and response progress bounds) are proved by induction, for
+  any pipeline that returns each port's responses in order.
+* The ledger's entry properties (offer only free entries, advance the reuse
+  count, keep the live set, retire exactly by the specified match rule, offer
+  a free entry within two cycles) are proved by induction, for writebacks in
+  any order at least one cycle after the issue.
+* The per-stream balance of in-flight allocations is checked to a bounded
+  depth only, with two streams to depth 16 and one to depth 17, and under
+  two assumptions on entry lifetime that the RTL does not meet yet (see the
+  README's known issues).
+
 Coverage
 --------
 
