@@ -1271,7 +1271,8 @@ Where transfers meet
    * - frame end and feedback of one stream in one cycle
      - drain first, then the feedback's bits
    * - requests on several ports in one cycle
-     - the order of service is free, each port's responses keep their order
+     - the ports are served round robin (see Load and latency), each port's
+       responses keep their order
    * - frame end of many streams in one cycle
      - jobs in ascending stream order
    * - APB read of ``ERROR`` and an error event in one cycle
@@ -1292,3 +1293,8 @@ it codes at its pipeline's rate whatever the port's request rate. At that load e
 response is valid within 40 cycles of its request's acceptance. Requests
 closer together, and above all two of one stream less than 24 cycles apart,
 are served correctly but may wait longer.
+
+Ports are served round robin, one request at most every 4 cycles. While a
+port's head request waits and its stream has no earlier request still
+unanswered, every other port is served at most once before it, whatever the
+load. Which port goes first when several start waiting in one cycle is free.
