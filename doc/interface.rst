@@ -1294,7 +1294,10 @@ response is valid within 40 cycles of its request's acceptance. Requests
 closer together, and above all two of one stream less than 24 cycles apart,
 are served correctly but may wait longer.
 
-Ports are served round robin, one request at most every 4 cycles. While a
-port's head request waits and its stream has no earlier request still
-unanswered, every other port is served at most once before it, whatever the
-load. Which port goes first when several start waiting in one cycle is free.
+Ports are served round robin, one request at most every 4 cycles, and
+responses leave the block pipeline in the order of service. So when several
+ports each hold accepted requests of distinct streams that are not yet
+answered, and responses are taken without backpressure, the ports answer in
+turn: between two responses of one such port, every other such port answers
+exactly one request. Which port goes first when several begin to wait in one
+cycle is free.
