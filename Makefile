@@ -20,8 +20,16 @@ UNIT_TB_LIST := dv/tests/unit/unit.f
 UNIT_TEST_LIST := dv/tests/unit/list
 BENCHES := blk sqrt div fit
 RUN_TESTS := python3 dv/run_tests.py
-JOBS ?= 2
 TEST_TIMEOUT ?= 1800
+
+# JOB SLOTS
+# Under make -jN every runner and build below takes its jobs from make's own N slots, so one
+# make call shares one budget across all its targets. JOBS and MUTANT_JOBS then only cap a
+# target, at N unless given, and the proofs take slots as they come. Without -j, JOBS,
+# MUTANT_JOBS and FORMAL_JOBS set the jobs of each target alone.
+shared_slots = $(findstring jobserver-auth,$(MAKEFLAGS))
+slot_count = $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),2)
+JOBS ?= $(if $(shared_slots),$(slot_count),2)
 
 # PDK
 # The slow corner of the RVT cells, with the macros last because the first
@@ -49,7 +57,7 @@ include tools/tools.mk
 
 .PHONY: help lint lint-verilator lint-slang test test-model test-unit test-bench test-top \
   test-verilator test-verilator-unit test-verilator-top coverage elab synth gates mutants formal \
-  formal-arb formal-ledger clean
+  formal-arb formal-ledger times clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
@@ -70,7 +78,10 @@ help:
 	@echo "make mutants         every fault of dv/mutants/mutants.tsv on a copy of the RTL"
 	@echo "make formal          bounded proofs of the arbiter and ledger at two ports and"
 	@echo "                     four streams (dv/formal/README.rst)"
-	@echo "Logs and reports go to $(BUILD_DIR)/. JOBS=$(JOBS) tests run at once."
+	@echo "make times          record the CPU time of each test, mutant and proof run under"
+	@echo "                     $(BUILD_DIR)/ in dv/times.tsv, which sets the order they start in"
+	@echo "Logs and reports go to $(BUILD_DIR)/. JOBS=$(JOBS) tests run at once, or under make -j"
+	@echo "as many as make's job slots allow, up to JOBS."
 
 # LINT
 lint: lint-verilator lint-slang
@@ -86,7 +97,7 @@ lint-slang:
 # Each suite builds once, then runs every listed test from that build.
 model_sources = $(shell cat $(MODEL_LIST))
 
-test: test-model test-unit test-bench test-top
+test: test-top test-model test-unit test-bench
 
 # The reference model's own self-test, built as C and as C++.
 test-model:
@@ -154,15 +165,18 @@ test-verilator-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 # Lines and branches are counted in rtl/ only, and the covergroups of the test plan in the
 # testbench. The model is built once. Its fast path is compiled at -O1, which runs the tests
 # about four times faster than -O0 for a fraction of the -O2 build time, and the set-up code at
-# -O0. Sixteen output groups spread the C++ over the build jobs.
+# -O0. Sixteen output groups spread the C++ over the build jobs. Verilator's run-time library
+# is compiled at -O2, because its timing scheduler takes about a third of a run's time.
+# Verilator would run its own make with -j of its own, outside make's job slots, so the model
+# is verilated first and then built by a make that shares them.
 # A test's data counts when it reaches its end, known issues included. Verilator writes no data
 # after a fatal error, so an error ends a run only at the thousandth, and the check runs even
 # when a test fails so that its report is never lost.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET := 90
-COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user -O2 \
-  --timescale 1ns/1ps -Wno-fatal -j $(JOBS) --output-groups 16 \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user -O2 \
+  --timescale 1ns/1ps -Wno-fatal --output-groups 16
+COVERAGE_CXX := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 coverage: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	rm -rf $(COVERAGE_DIR)
@@ -175,7 +189,8 @@ coverage: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	  --plusarg-option "+random_start=$(VERILATOR_RANDOM_START)" \
 	  --build "verilator $(COVERAGE_FLAGS) dv/coverage/rtl_only.vlt -f $(TB_LIST) \
 	    $(abspath $(COVERAGE_DIR))/model/*.o --top-module $(TB_TOP) -Mdir $(COVERAGE_DIR)/obj \
-	    -o V$(TB_TOP)" \
+	    -o V$(TB_TOP) && make -C $(COVERAGE_DIR)/obj -f V$(TB_TOP).mk $(COVERAGE_CXX) \
+	    $(if $(shared_slots),,-j$(JOBS))" \
 	  --run "$(COVERAGE_DIR)/obj/V$(TB_TOP) +verilator+seed+{seed} +verilator+error+limit+1000 \
 	    +verilator+coverage+file+$(COVERAGE_DIR)/data/{test}.{seed}.dat +seed={seed} \
 	    +test={test} {plusargs}"; \
@@ -263,7 +278,7 @@ gates-test: $(GATE_NETLIST) $(MODEL_LIST)
 # MUTATION
 # Each row of the table is applied to its own copy under build/mutants/.
 # MUTANT_ROWS='M31 M32' runs only those rows.
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= $(if $(shared_slots),$(slot_count),2)
 MUTANT_TIMEOUT ?= 600
 MUTANT_ROWS ?=
 mutant_suite = --suite $(1) "$(call sim_build,$(2),$(3),$(4))" "$(call sim_run,$(2),$(3),$(4))"
@@ -278,8 +293,8 @@ mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 
 # FORMAL
 # SymbiYosys resolves the files of a proof from the working directory, so
-# each proof runs inside dv/formal. The tasks are listed longest first, so
-# that FORMAL_JOBS of them at once finish close together. Every task runs even
+# each proof runs inside dv/formal. The tasks start longest first by dv/times.tsv,
+# so that those running at once finish close together. Every task runs even
 # when another fails, and the table of results is printed at the end.
 FORMAL_DIR := $(abspath $(BUILD_DIR)/formal)
 FORMAL_JOBS ?= 2
@@ -292,7 +307,8 @@ formal_run = cd dv/formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$(1)_$(2) $(1).
 
 formal:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(formal_targets) || status=$$?; \
+	$(MAKE) --no-print-directory -k $(if $(shared_slots),,-j$(FORMAL_JOBS)) \
+	  $(addprefix formal-,$(shell python3 dv/schedule.py formal $(FORMAL_TASKS))) || status=$$?; \
 	$(MAKE) --no-print-directory formal-summary; \
 	exit $$status
 
@@ -317,6 +333,10 @@ formal-summary:
 	  wall=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null); \
 	  printf '%-24s %-6s %-6s %-10s %s\n' $$task "$$mode" "$$depth" $$result "$$wall"; \
 	done
+
+# TIMES
+times:
+	python3 dv/record_times.py --build $(BUILD_DIR)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -469,9 +469,10 @@ Coverage
 ``make coverage`` builds the top-level testbench once with Verilator, with
 line and branch coverage (``--coverage-line``) and covergroups
 (``--coverage-user``), runs every line of ``dv/tests/list`` from that build,
-JOBS at a time, and merges the data with ``verilator_coverage``. No other
-coverage is collected. The model's fast path is compiled at -O1 and the rest
-at -O0, in sixteen groups that the build jobs share. Only points in ``rtl/``
+JOBS at a time or in make's job slots under ``make -j``, longest first, and
+merges the data with ``verilator_coverage``. No other coverage is collected.
+The model's fast path is compiled at -O1 and the rest at -O0, in sixteen
+groups that the build jobs share, and Verilator's run-time library at -O2. Only points in ``rtl/``
 count towards the line and branch figures, because
 ``dv/coverage/rtl_only.vlt`` turns coverage off in the testbench, the checkers
 and the macro models. ``dv/coverage/coverage_check.py`` applies the

@@ -1,12 +1,16 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
+import os
 import pathlib
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
+
+from schedule import JobSlots, longest_first, read_times, run_in_order
 
 # A test passes only if the simulator exits 0, its log holds a line that reads
 # exactly "TEST PASSED", and no line contains "TEST FAILED" or the words
@@ -66,6 +70,37 @@ def judge(log_text, exit_code):
     return None
 
 
+def run_command(words, log_path, timeout=None):
+    """Run one command into its log. Returns (exit code or None on time-out, CPU seconds).
+
+    A string is run by the shell. The CPU time counts the command and every process it waited for.
+    """
+    shell = isinstance(words, str)
+    with log_path.open("w") as log:
+        log.write((words if shell else " ".join(shlex.quote(word) for word in words)) + "\n")
+        log.flush()
+        process = subprocess.Popen(words, shell=shell, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+
+    def stop():
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        expired = timer is not None and not timer.is_alive()
+        if timer:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return (None if expired else process.returncode), usage.ru_utime + usage.ru_stime
+
+
 def run_one(test, template, log_dir, timeout, plusarg_options):
     name, seed, plusargs = test
     words = []
@@ -76,20 +111,15 @@ def run_one(test, template, log_dir, timeout, plusarg_options):
             words.extend(shlex.split(options.replace("{seed}", str(seed))))
     log_path = log_dir / f"{name}.{seed}.log"
     start = time.monotonic()
+    cpu = 0.0
     try:
-        result = subprocess.run(words, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout, check=False)
-        output = result.stdout.decode(errors="replace")
-        failure = judge(output, result.returncode)
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace")
-        failure = f"timed out after {timeout} s"
+        code, cpu = run_command(words, log_path, timeout)
+        output = log_path.read_text(errors="replace").split("\n", 1)[-1]
+        failure = f"timed out after {timeout} s" if code is None else judge(output, code)
     except OSError as error:
-        output = str(error)
+        log_path.write_text(" ".join(shlex.quote(word) for word in words) + "\n" + str(error))
         failure = f"could not start: {error}"
-    seconds = time.monotonic() - start
-    log_path.write_text(" ".join(shlex.quote(word) for word in words) + "\n" + output)
-    return failure, seconds, log_path
+    return failure, time.monotonic() - start, cpu, log_path
 
 
 def main():
@@ -125,35 +155,40 @@ def main():
     # BUILD
     if args.build:
         start = time.monotonic()
-        result = subprocess.run(args.build, shell=True, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, check=False)
         build_log = args.logs / "build.log"
-        build_log.write_text(args.build + "\n" + result.stdout.decode(errors="replace"))
+        code, cpu = run_command(args.build, build_log)
         seconds = time.monotonic() - start
-        if result.returncode != 0:
-            print(f"{args.suite}: FAIL: build exited {result.returncode} after {seconds:.1f} s,"
+        if code != 0:
+            print(f"{args.suite}: FAIL: build exited {code} after {seconds:.1f} s,"
                   f" see {build_log}")
             return 1
-        print(f"{args.suite}: build {seconds:.1f} s")
+        print(f"{args.suite}: build {seconds:.1f} s, {cpu:.1f} s CPU")
 
     # RUN
-    # The first test runs alone so that later ones find the build in place.
-    outcomes = {}
-    outcomes[0] = run_one(tests[0], args.run, args.logs, args.timeout, plusarg_options)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {
-            pool.submit(run_one, test, args.run, args.logs, args.timeout, plusarg_options): index
-            for index, test in enumerate(tests) if index > 0
-        }
-        for future in concurrent.futures.as_completed(futures):
-            outcomes[futures[future]] = future.result()
+    # The shortest test runs alone first, so that later ones find the build in place. The
+    # others start longest first, each in a job slot of its own.
+    times = read_times()
+    keys = [f"{name}.{seed}" for name, seed, _ in tests]
+    order = [keys.index(key) for key in longest_first(args.suite, keys, times)]
+    known_order = [index for index in order if (args.suite, keys[index]) in times]
+    first = known_order[-1] if known_order else 0
+    order.remove(first)
+    slots = JobSlots()
+
+    def run(index):
+        return run_one(tests[index], args.run, args.logs, args.timeout, plusarg_options)
+
+    start = time.monotonic()
+    outcomes = dict(zip([first] + order, run_in_order(run, [first], 1, slots)
+                        + run_in_order(run, order, args.jobs, slots)))
+    wall = time.monotonic() - start
 
     # REPORT
     failed = 0
     known_failed = 0
     known_passed = 0
     for index, (name, seed, _) in enumerate(tests):
-        failure, seconds, log_path = outcomes[index]
+        failure, seconds, cpu, log_path = outcomes[index]
         if name in known:
             if failure:
                 known_failed += 1
@@ -170,15 +205,29 @@ def main():
         else:
             verdict = "PASS"
             detail = ""
-        print(f"{verdict:6} {name:32} seed {seed:<10} {seconds:8.1f} s  {detail}".rstrip())
+        print(f"{verdict:6} {name:32} seed {seed:<10} {seconds:8.1f} s {cpu:8.1f} s CPU"
+              f"  {detail}".rstrip())
 
     listed = {name for name, _, _ in tests}
     for name in sorted(set(known) - listed):
         print(f"note: known issue '{name}' is not in {args.list}")
 
+    # TIMES
+    # Every run leaves its CPU times beside its logs. A test that dv/times.tsv lacks, or that
+    # took over twice its recorded time or under half of it, is named so that make times records it anew.
+    lines = [f"{args.suite}\t{key}\t{outcomes[index][2]:.1f}" for index, key in enumerate(keys)]
+    (args.logs / "times.tsv").write_text("\n".join(lines) + "\n")
+    stale = [key for index, key in enumerate(keys) if (args.suite, key) not in times
+             or not 0.5 <= max(outcomes[index][2], 10.0)
+             / max(times[(args.suite, key)], 10.0) <= 2.0]
+    if stale:
+        print(f"note: dv/times.tsv lacks or is off for {len(stale)} tests of {args.suite}"
+              f" ({' '.join(stale[:8])}{' ...' if len(stale) > 8 else ''}), run make times")
+
     passed = len(tests) - failed - known_failed - known_passed
     print(f"{args.suite}: {len(tests)} run, {passed} passed, {failed} failed,"
-          f" {known_failed} known issues failed, {known_passed} known issues passed")
+          f" {known_failed} known issues failed, {known_passed} known issues passed,"
+          f" {wall:.0f} s, {sum(outcome[2] for outcome in outcomes.values()):.0f} s CPU")
     return 1 if failed else 0
 
 

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import concurrent.futures
 import os
 import pathlib
 import shlex
@@ -18,6 +17,7 @@ sys.path.insert(0, str(ROOT / "dv" / "mutants"))
 
 from draw import read_table  # noqa: E402
 from run_tests import FAIL_PATTERN, judge, read_test_list  # noqa: E402
+from schedule import JobSlots, longest_first, read_times, run_in_order  # noqa: E402
 
 # Unit testbenches a row may name as unit/NAME, each run with seed 1.
 UNIT_SEED = 1
@@ -270,12 +270,19 @@ def main():
     baseline.mkdir(parents=True)
     copy_sources(baseline, args.ignore)
 
-    # The first test of each suite runs alone and fills the simulator's cache
-    # for the others, which then run side by side.
+    # The shortest test of each suite runs alone and fills the simulator's cache for the
+    # others, which then run side by side, longest first.
     failed = 0
-    needed = sorted(set(plans.values()), key=str)
+    times = read_times()
+    slots = JobSlots()
+    needed = {(plan[0], f"{plan[1]}.{plan[2]}"): plan for plan in set(plans.values())}
+    order = []
+    for suite in sorted({key[0] for key in needed}):
+        names = sorted(name for key_suite, name in needed if key_suite == suite)
+        order += [needed[(suite, name)] for name in longest_first(suite, names, times)]
+    order.sort(key=lambda plan: -times.get((plan[0], f"{plan[1]}.{plan[2]}"), float("inf")))
     first = {}
-    for plan in needed:
+    for plan in reversed(order):
         first.setdefault(plan[0], plan)
 
     def base(plan):
@@ -288,10 +295,9 @@ def main():
               + ("" if verdict == "PASS" else f"  {outcome}: {detail}"), flush=True)
         return verdict == "FAIL"
 
-    failed += sum(base(plan) for plan in first.values())
-    rest = [plan for plan in needed if plan not in first.values()]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        failed += sum(pool.map(base, rest))
+    failed += sum(run_in_order(base, first.values(), 1, slots))
+    rest = [plan for plan in order if plan not in first.values()]
+    failed += sum(run_in_order(base, rest, args.jobs, slots))
     if failed:
         print("mutants: FAIL: a test fails on the unchanged design, no mutant was run")
         return 1
@@ -311,12 +317,15 @@ def main():
             shutil.rmtree(work / "build", ignore_errors=True)
         return row, outcome, detail, seconds
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(one, row) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, outcome, detail, seconds = future.result()
-            print(f"  {row['id']} {outcome} after {seconds:.1f} s", flush=True)
-        results = [future.result() for future in futures]
+    def show(result):
+        row, outcome, _, seconds = result
+        print(f"  {row['id']} {outcome} after {seconds:.1f} s", flush=True)
+
+    by_id = {row["id"]: row for row in rows}
+    ordered = [by_id[key] for key in longest_first("mutants", list(by_id), times)]
+    finished = {result[0]["id"]: result
+                for result in run_in_order(one, ordered, args.jobs, slots, show)}
+    results = [finished[row["id"]] for row in rows]
 
     # REPORT
     summary = {}
