@@ -339,6 +339,12 @@ The guard also keeps each stream to at most two open frames in the ledger and
 one pending job, so no other stream's jobs can change when a stream's job
 runs.
 
+Each wait of ``GUARD_CYCLES`` (a start, a flush, and the spacing of frame ends)
+takes the value in force in the cycle it begins: the cycle the stream enters
+STARTING or FLUSHING, or the cycle a frame end is taken. A later write to
+``GUARD_CYCLES`` changes only the waits that begin after it takes effect. A
+value of 0 acts as 1.
+
 Feedback
 ~~~~~~~~
 
@@ -440,8 +446,13 @@ Each stream has a leaky bucket. It starts at ``BUF_INIT`` when the stream
 starts. Counting feedback adds its bits. A taken frame end subtracts
 ``BITS_PER_FRAME`` first; a result below zero is clamped to zero and sets
 ``BUF_UNDERFLOW``. After feedback is added, a fullness above ``BUF_SIZE`` sets
-``BUF_OVERFLOW`` (the fullness is not clamped). In one cycle the frame end is
-applied before the feedback.
+``BUF_OVERFLOW`` (the fullness is not clamped to ``BUF_SIZE``). In one cycle
+the frame end is applied before the feedback.
+
+The fullness, ``BUF_INIT``, ``BUF_HIGH`` and ``BUF_LOW`` are signed 32-bit
+values, and ``BUF_SIZE`` is unsigned, so a negative fullness is never above
+it. Adding feedback saturates the fullness at 2^31 - 1. The predicted fullness
+of the block QP (``PF = F + I``) is formed and compared without overflow.
 
 Block QP
 --------
@@ -1081,19 +1092,19 @@ shadow configuration, held in a RAM and not reset.
    * - 0x0C
      - ``BUF_SIZE``
      - RW
-     - [31:0]
+     - [31:0] buffer size, unsigned
    * - 0x10
      - ``BUF_INIT``
      - RW
-     - [31:0] fullness at start
+     - [31:0] fullness at start, signed
    * - 0x14
      - ``BUF_HIGH``
      - RW
-     - [31:0] high watermark
+     - [31:0] high watermark, signed
    * - 0x18
      - ``BUF_LOW``
      - RW
-     - [31:0] low watermark
+     - [31:0] low watermark, signed
    * - 0x1C
      - ``WEIGHTS_A``
      - RW
@@ -1254,6 +1265,10 @@ Where transfers meet
      - outcome
    * - frame end and request of one stream in one cycle
      - the request belongs to the new frame (rule 1)
+   * - frame end and a flush or ``enable`` clear of one stream in one cycle
+     - the frame end is taken (rule 1), its job belongs to the old
+       generation and is dropped, and the stream becomes DISABLED after the
+       guard
    * - request and feedback of one stream in one cycle
      - the request does not see the feedback
    * - request and flush or enable write in one cycle
