@@ -316,15 +316,16 @@ Frame end
 
 A frame-end transfer carries a 64-bit mask. For each stream s in the mask, the
 frame end is taken if, in its cycle t, the stream is ACTIVE, and either it has
-taken no frame end since it became ACTIVE or its last one was taken in cycle
-t - ``GUARD_CYCLES`` or earlier, and its previous job has finished. A taken
-frame end of frame f:
+taken no frame end since it became ACTIVE or its last one, taken in cycle
+t\ :sub:`0` with a spacing of g\ :sub:`0` (see below), has t >= t\ :sub:`0` +
+g\ :sub:`0`, and its previous job has finished. A taken frame end of frame f:
 
 * makes f + 1 the stream's current frame;
 * closes frame f in the ledger (the frame goes on collecting feedback);
 * drains ``bits_per_frame`` from the stream's buffer;
 * queues job f, which records frame f's statistics and prepares the record of
-  frame f + 2.
+  frame f + 2. The job belongs to the generation in effect in cycle t, so a
+  flush that takes effect later drops it like any queued job.
 
 A frame end that is not taken is ignored and sets the stream's
 ``FE_IGNORED`` error bit. Jobs run in the order their frame ends were taken,
@@ -339,11 +340,14 @@ The guard also keeps each stream to at most two open frames in the ledger and
 one pending job, so no other stream's jobs can change when a stream's job
 runs.
 
-Each wait of ``GUARD_CYCLES`` (a start, a flush, and the spacing of frame ends)
-takes the value in force in the cycle it begins: the cycle the stream enters
-STARTING or FLUSHING, or the cycle a frame end is taken. A later write to
-``GUARD_CYCLES`` changes only the waits that begin after it takes effect. A
-value of 0 acts as 1.
+Each wait of ``GUARD_CYCLES`` (a start, a flush, and the spacing g\ :sub:`0`
+that a taken frame end begins) takes the value in force in the cycle it
+begins: the cycle the stream enters STARTING or FLUSHING, or the cycle the
+frame end is taken. A later write to ``GUARD_CYCLES`` changes only the waits
+that begin after it takes effect. A value of 0 acts as 1. With
+``GUARD_CYCLES`` below 30,000 (the refit bound), the cycles in which STARTING
+and FLUSHING end, and whether a frame end is taken, can depend on other
+streams' jobs and are not specified.
 
 Feedback
 ~~~~~~~~
@@ -376,6 +380,8 @@ entries are stale, their allocations leave the in-flight total, the frame's
 bits are taken as its committed bits plus the allocations of the blocks still
 outstanding, and the stream's ``FB_TIMEOUT`` error bit is set. For what
 requests see (rule 2), the timeout acts like a feedback accepted in its cycle.
+The timeout cycle is the frame end's cycle plus the ``FB_TIMEOUT`` in force in
+that cycle, and a value of 0 times the frame out in its frame end's own cycle.
 
 Entry age
 ~~~~~~~~~
@@ -450,9 +456,14 @@ starts. Counting feedback adds its bits. A taken frame end subtracts
 the frame end is applied before the feedback.
 
 The fullness, ``BUF_INIT``, ``BUF_HIGH`` and ``BUF_LOW`` are signed 32-bit
-values, and ``BUF_SIZE`` is unsigned, so a negative fullness is never above
-it. Adding feedback saturates the fullness at 2^31 - 1. The predicted fullness
-of the block QP (``PF = F + I``) is formed and compared without overflow.
+values, and ``BUF_SIZE`` and ``BITS_PER_FRAME`` are unsigned, so a negative
+fullness is never above ``BUF_SIZE``. The drain is formed exactly and then
+clamped to zero. ``BUF_OVERFLOW`` compares the exact sum of the fullness and
+the feedback's bits with ``BUF_SIZE``, and the fullness then saturates at
+2^31 - 1. A negative ``BUF_INIT`` is kept as it is, so the first taken frame
+end clamps the fullness to zero and sets ``BUF_UNDERFLOW``. The in-flight
+allocations I are unsigned and below 2^32, and the predicted fullness of the
+block QP (``PF = F + I``) is a 34-bit signed value, so it never overflows.
 
 Block QP
 --------
@@ -1088,7 +1099,8 @@ shadow configuration, held in a RAM and not reset.
    * - 0x08
      - ``BITS_PER_FRAME``
      - RW
-     - [31:0] target bits per frame, drained from the buffer at each frame end
+     - [31:0] target bits per frame, unsigned, drained from the buffer at each
+       frame end
    * - 0x0C
      - ``BUF_SIZE``
      - RW
@@ -1158,7 +1170,7 @@ shadow configuration, held in a RAM and not reset.
    * - 0x6C
      - ``LEDGER_INFLIGHT``
      - RO
-     - in-flight allocations I
+     - in-flight allocations I, unsigned
 
 Shadow writes to a STARTING stream, or while a commit is pending, complete
 with ``apb_pslverr`` and have no effect. The shadow fields are checked when
@@ -1266,9 +1278,10 @@ Where transfers meet
    * - frame end and request of one stream in one cycle
      - the request belongs to the new frame (rule 1)
    * - frame end and a flush or ``enable`` clear of one stream in one cycle
-     - the frame end is taken (rule 1), its job belongs to the old
-       generation and is dropped, and the stream becomes DISABLED after the
-       guard
+     - the frame end is decided on the state before the write, like any frame
+       end of that cycle, because the write takes effect in the next cycle. If
+       it is taken, all its effects stand except its job, which is dropped, and
+       the stream leaves FLUSHING as Streams gives
    * - request and feedback of one stream in one cycle
      - the request does not see the feedback
    * - request and flush or enable write in one cycle
@@ -1310,9 +1323,10 @@ closer together, and above all two of one stream less than 24 cycles apart,
 are served correctly but may wait longer.
 
 Ports are served round robin, one request at most every 4 cycles, and
-responses leave the block pipeline in the order of service. So when several
-ports each hold accepted requests of distinct streams that are not yet
-answered, and responses are taken without backpressure, the ports answer in
-turn: between two responses of one such port, every other such port answers
-exactly one request. Which port goes first when several begin to wait in one
-cycle is free.
+responses leave the block pipeline in the order of service. With responses
+taken without backpressure, a port's oldest unanswered request is eligible
+from 4 cycles after the later of its acceptance and the response to the last
+earlier request of its stream on any port (a gated request counts under the
+stream it names). While a port's oldest request stays eligible, every other
+port answers at most one request before it. Which of several eligible ports
+goes first is free.
