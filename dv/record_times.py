@@ -7,9 +7,10 @@ import sys
 from schedule import TIMES_FILE, read_times
 
 ELAPSED_PATTERN = re.compile(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)")
-HEADER = """# CPU seconds of each test, mutant row and proof in its last recorded run, written by
-# dv/record_times.py (make times) from the runs under build/. The runners start whatever is
-# missing here first and the rest longest first, so a stale figure only changes the order.
+HEADER = """# Seconds of each test and proof (CPU) and of each mutant row (wall, build and test) in its
+# last recorded run, written by dv/record_times.py (make times) from the runs under build/.
+# The runners start whatever is missing here first and the rest longest first, so a stale
+# figure only changes the order.
 """
 
 
