@@ -78,7 +78,7 @@ help:
 	@echo "make mutants         every fault of dv/mutants/mutants.tsv on a copy of the RTL"
 	@echo "make formal          bounded proofs of the arbiter and ledger at two ports and"
 	@echo "                     four streams (dv/formal/README.rst)"
-	@echo "make times          record the CPU time of each test, mutant and proof run under"
+	@echo "make times           record the CPU time of each test, mutant and proof run under"
 	@echo "                     $(BUILD_DIR)/ in dv/times.tsv, which sets the order they start in"
 	@echo "Logs and reports go to $(BUILD_DIR)/. JOBS=$(JOBS) tests run at once, or under make -j"
 	@echo "as many as make's job slots allow, up to JOBS."
