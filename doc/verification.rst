@@ -717,6 +717,29 @@ of CPU time instead of 295 s. The C++ goes into sixteen groups, where the
 default of one group per build job left most of the compile to two large
 files.
 
+Since ``accuracy`` runs 30 intra periods, it sets the time of ``make
+coverage``, at about 1,000 s of CPU time after a build of about 720 s of CPU
+time (100 s of it to verilate, on one core and in 10.6 GB). We ran one
+period of it (``+periods=1``) on the build of ``make coverage``, by hand and
+with three cores in use:
+
+* The profile (``perf``) puts about 37% of the time in Verilator's timing
+  scheduler, which resumes the testbench's waiting processes, about 30% in
+  the four ports' ledger pools and the rest in the other logic of the design
+  and the testbench. The run-time assertion controls take under 1%, and the
+  covergroups, sampled only on events, do not show.
+* Verilator's run-time library at -O2 instead of -O1 took the CPU time from
+  102 s to 95 s, and building that library at -O2 took 27 s of CPU time, so
+  it is built at -O2.
+* The fast path at -O2 was stopped after 25 minutes on two build jobs, with
+  13 of the 16 groups built and two of them past 10 and 6 minutes of CPU time
+  each, which would cost more build time than it could save in the run.
+* ``--threads 2`` took 251 s and 254 s of CPU time under a load average near
+  23, against 120 s on one thread at a load of 10, because its threads wait
+  for each other on a busy machine. It is not used.
+
+The effect of line coverage alone was not measured.
+
 Before the checker fix, ``random_init`` failed under Verilator. From a random
 start the reset synchronizer could begin low, so its output never fell and no
 flop saw the asynchronous reset before the first clock edge. The checkers'
