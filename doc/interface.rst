@@ -130,7 +130,10 @@ high, valid must stay high and the payload stable until it does, and ready may
 depend on nothing but the block's state. ``mrc_ec_fb_ready`` and
 ``mrc_pipe_fe_ready`` are high in every cycle outside reset.
 ``mrc_pipe_req_ready`` is low only while the port's request FIFO (8 entries)
-is full. ``mrc_host_irq`` and every output are driven from flops.
+is full. ``mrc_host_irq`` and every output are driven from flops. The ready
+outputs are also gated by the synchronized reset, the last flop of the
+synchronizer, so that they are low in reset and high in the first cycle after
+release. No input reaches an output without a flop between them.
 
 Payloads
 ~~~~~~~~
