@@ -1325,11 +1325,11 @@ response is valid within 40 cycles of its request's acceptance. Requests
 closer together, and above all two of one stream less than 24 cycles apart,
 are served correctly but may wait longer.
 
-Ports are served round robin, one request at most every 4 cycles, and
-responses leave the block pipeline in the order of service. With responses
-taken without backpressure, a port's oldest unanswered request is eligible
-from 4 cycles after the later of its acceptance and the response to the last
-earlier request of its stream on any port (a gated request counts under the
-stream it names). While a port's oldest request stays eligible, every other
-port answers at most one request before it. Which of several eligible ports
-goes first is free.
+Ports are served round robin, one request at most every 4 cycles. A request
+served in cycle s is answered in cycle s + 24 while its port's responses are
+taken without backpressure, so the order of service shows at the ports. A
+port's oldest request not yet served is eligible from 4 cycles after the later
+of its acceptance and the response to the last earlier request of its stream
+on any port (a gated request counts under the stream it names). From the cycle
+it becomes eligible until it is served, every other port is served at most
+once. Which of several eligible ports goes first is free.
