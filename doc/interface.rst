@@ -130,7 +130,10 @@ high, valid must stay high and the payload stable until it does, and ready may
 depend on nothing but the block's state. ``mrc_ec_fb_ready`` and
 ``mrc_pipe_fe_ready`` are high in every cycle outside reset.
 ``mrc_pipe_req_ready`` is low only while the port's request FIFO (8 entries)
-is full. ``mrc_host_irq`` and every output are driven from flops.
+is full. ``mrc_host_irq`` and every output are driven from flops. The ready
+outputs are also gated by the synchronized reset, the last flop of the
+synchronizer, so that they are low in reset and high in the first cycle after
+release. No input reaches an output without a flop between them.
 
 Payloads
 ~~~~~~~~
@@ -1322,11 +1325,11 @@ response is valid within 40 cycles of its request's acceptance. Requests
 closer together, and above all two of one stream less than 24 cycles apart,
 are served correctly but may wait longer.
 
-Ports are served round robin, one request at most every 4 cycles, and
-responses leave the block pipeline in the order of service. With responses
-taken without backpressure, a port's oldest unanswered request is eligible
-from 4 cycles after the later of its acceptance and the response to the last
-earlier request of its stream on any port (a gated request counts under the
-stream it names). While a port's oldest request stays eligible, every other
-port answers at most one request before it. Which of several eligible ports
-goes first is free.
+Ports are served round robin, one request at most every 4 cycles. A request
+served in cycle s is answered in cycle s + 24 while its port's responses are
+taken without backpressure, so the order of service shows at the ports. A
+port's oldest request not yet served is eligible from 4 cycles after the later
+of its acceptance and the response to the last earlier request of its stream
+on any port (a gated request counts under the stream it names). From the cycle
+it becomes eligible until it is served, every other port is served at most
+once. Which of several eligible ports goes first is free.
