@@ -56,6 +56,12 @@ test thread never races the clock edge.
   bounded at 40 cycles in tests that run at the specified load. Where a test
   asks for it, the QP of every served response is also compared with the
   model's real-valued twin.
+* Turn order. Where a test asks for it, a reference of the round-robin rule
+  follows the unanswered requests of every port and judges each response by
+  the rule as the readings below give it. It also fails a stream that sends a
+  second request before its first is answered, because the rule assumes
+  distinct streams. The first response out of turn is printed with its cycle,
+  port and stream.
 * Quiet-point checks. Once nothing has been in flight for 16 cycles, STATUS,
   ERROR, FULLNESS and the four LEDGER registers of each stream, both
   IRQ_SUMMARY words and ``mrc_host_irq`` are compared with the model.
@@ -299,6 +305,20 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        matching the model, latency at most 40 and no request stall, errors
        charged to stream 5 only (FB_TIMEOUT), the number of lost feedbacks
        and the testbench's count of live entries on port 1 printed
+   * - ``port_turns``
+     - 64 streams with 16 on each port and N = 8,192, each stream sending
+       again only once its request is answered, responses taken without
+       backpressure. Backlogs begin from idle on two, four and three ports,
+       ports join and leave one at a time and in the same cycle, and then 60
+       random joins and leaves come 16 to 400 cycles apart
+     - the turn order of the interface specification, Load and latency (and
+       the row of requests on several ports in Where transfers meet): between
+       two responses of a waiting port every other port in the turn answers
+       exactly once, a port that joins a running backlog answers before any
+       other port answers more than one request beyond those it then held,
+       and no two ports answer in one cycle. Every response is checked against
+       the model, and the test fails if no response was judged with two, three
+       or four ports in the turn or no port joined a running backlog
 
 Cover points
 ------------
@@ -355,6 +375,22 @@ below.
   bitrate deviation, printed beside it, is the difference between the bits
   of the period and ``BITS_PER_FRAME`` times its 32 frames, over the latter.
   Only the error ratio is judged.
+* A port waits while it holds accepted requests without a response. The
+  round-robin rule is judged only while every response is taken in its first
+  valid cycle, and a response held back fails the test. A port that begins to
+  wait while no other port waits is in the turn at once, as is every port
+  that begins in the same cycle. A port that joins a running backlog is in
+  the turn from its first response, because requests that the other ports
+  already have inside the block answer ahead of it. Until then each other
+  port may answer at most one request more than it held unanswered when the
+  port began to wait.
+* The rule can hold only while each waiting port has a request that the block
+  has not taken in yet. A port whose requests are all inside the block cannot
+  be served, so the turn passes it by. ``port_turns`` gives each port 16
+  streams so that its request FIFO does not run dry while it is in the
+  backlog, and lets a port join again only once all its requests are
+  answered. That the FIFO never runs dry is argued from the stream count and
+  not checked.
 * Under a random start state the port checker skips the first clock edge,
   and the unit checkers stay off while their reset input is low. A flop
   whose asynchronous reset starts low sees no edge on it in a two-state

@@ -142,6 +142,7 @@ module tb;
   longint stream_last_fe[NUM_STREAMS];
   longint stream_active_cycle[NUM_STREAMS];
   bit stream_feedback_lost[NUM_STREAMS];  // every feedback of the stream is dropped
+  bit one_request_per_stream;  // a stream sends again only once its request is answered
   longint qp_log[NUM_STREAMS][$];
 
   typedef struct {
@@ -219,6 +220,7 @@ module tb;
   int status_seen[8];
 
   `include "tb_stimulus.svh"
+  `include "tb_turns.svh"
   `include "tb_engine.svh"
   `include "tb_tasks.svh"
   `include "tb_coverage.svh"
@@ -235,6 +237,7 @@ module tb;
   `include "tests_regs.svh"
   `include "tests_coverage.svh"
   `include "tests_ledger_age.svh"
+  `include "tests_turns.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -291,6 +294,7 @@ module tb;
       "age_edges": fork test_age_edges(); join
       "flush_generations": fork test_flush_generations(); join
       "lost_feedback": fork test_lost_feedback(); join
+      "port_turns": fork test_port_turns(); join
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end

@@ -284,6 +284,7 @@ function automatic block_item next_scheduled(int p);
   for (int k = 0; k < NUM_STREAMS; k++) begin
     s = (port_next_stream[p] + k) % NUM_STREAMS;
     if (!stream_ready_to_send(s, p)) continue;
+    if (one_request_per_stream && stream_outstanding[s] > 0) continue;
     item = new();
     item.port = p;
     item.stream = s;
@@ -489,6 +490,7 @@ always @(posedge clk) begin : engine
     for (int p = 0; p < NUM_PORTS; p++) observe_feedback(p, ended);
     observe_apb(ended);
     for (int p = 0; p < NUM_PORTS; p++) observe_response(p, ended);
+    if (turn_check) observe_turns(ended);
     observe_irq(ended);
   end
 
