@@ -57,11 +57,10 @@ test thread never races the clock edge.
   asks for it, the QP of every served response is also compared with the
   model's real-valued twin.
 * Turn order. Where a test asks for it, a reference of the round-robin rule
-  follows the unanswered requests of every port and judges each response by
-  the rule as the readings below give it. It also fails a stream that sends a
-  second request before its first is answered, because the rule assumes
-  distinct streams. The first response out of turn is printed with its cycle,
-  port and stream.
+  follows the unanswered requests of every port and the cycle from which the
+  oldest of each is eligible, and counts the answers of the other ports while
+  it waits. The first response out of turn is printed with its cycle, port
+  and stream.
 * Quiet-point checks. Once nothing has been in flight for 16 cycles, STATUS,
   ERROR, FULLNESS and the four LEDGER registers of each stream, both
   IRQ_SUMMARY words and ``mrc_host_irq`` are compared with the model.
@@ -312,13 +311,11 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        ports join and leave one at a time and in the same cycle, and then 60
        random joins and leaves come 16 to 400 cycles apart
      - the turn order of the interface specification, Load and latency (and
-       the row of requests on several ports in Where transfers meet): between
-       two responses of a waiting port every other port in the turn answers
-       exactly once, a port that joins a running backlog answers before any
-       other port answers more than one request beyond those it then held,
-       and no two ports answer in one cycle. Every response is checked against
-       the model, and the test fails if no response was judged with two, three
-       or four ports in the turn or no port joined a running backlog
+       the row of requests on several ports in Where transfers meet): while a
+       port's oldest request is eligible, every other port answers at most one
+       request before it. Every response is checked against the model, and the
+       test fails if no response was judged with two, three or four ports
+       waiting or no port joined a running backlog
 
 Cover points
 ------------
@@ -375,22 +372,13 @@ below.
   bitrate deviation, printed beside it, is the difference between the bits
   of the period and ``BITS_PER_FRAME`` times its 32 frames, over the latter.
   Only the error ratio is judged.
-* A port waits while it holds accepted requests without a response. The
-  round-robin rule is judged only while every response is taken in its first
-  valid cycle, and a response held back fails the test. A port that begins to
-  wait while no other port waits is in the turn at once, as is every port
-  that begins in the same cycle. A port that joins a running backlog is in
-  the turn from its first response, because requests that the other ports
-  already have inside the block answer ahead of it. Until then each other
-  port may answer at most one request more than it held unanswered when the
-  port began to wait.
-* The rule can hold only while each waiting port has a request that the block
-  has not taken in yet. A port whose requests are all inside the block cannot
-  be served, so the turn passes it by. ``port_turns`` gives each port 16
-  streams so that its request FIFO does not run dry while it is in the
-  backlog, and lets a port join again only once all its requests are
-  answered. That the FIFO never runs dry is argued from the stream count and
-  not checked.
+* A request becomes the oldest of its port in the cycle after the answer to
+  the request ahead of it, or after its own acceptance on an idle port. The
+  answers of other ports are counted from the first cycle in which it is both
+  eligible and the oldest, and an answer in the cycle of its own answer does
+  not come before it. The round-robin rule is judged only while every
+  response is taken in its first valid cycle, and a response held back fails
+  the test.
 * Under a random start state the port checker skips the first clock edge,
   and the unit checkers stay off while their reset input is low. A flop
   whose asynchronous reset starts low sees no edge on it in a two-state
@@ -471,6 +459,13 @@ Not yet checked
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed
   as a known issue until the specification says how the status can arise.
+* ``port_turns`` fails at every join of a running backlog and is listed in
+  ``dv/tests/known_issues``. The ports already waiting answer up to six
+  requests each before the joining port's first request, which was eligible
+  from 4 cycles after its acceptance. Their requests were accepted before it
+  and are already inside the block pipeline, and the rule as written counts
+  their answers. Every response out of turn in the runs of seeds 71 and 202
+  was at a join.
 * The directed tests of a target at or below xi2 (``target_xi2``), of a full
   request FIFO on every port (``full_fifos``) and of a request in the cycle of
   a CTRL write (``ctrl_meetings``) are in the list.

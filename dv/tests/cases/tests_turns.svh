@@ -1,9 +1,8 @@
 // ROUND-ROBIN SERVICE OF THE PORTS
-// Every port carries 16 streams, and a stream sends again only once its request is answered, so
-// the requests that wait are of distinct streams. A port in the backlog sends whenever one of its
-// streams is free, which keeps its request FIFO from running dry, and a port joins again only
-// once every request it sent is answered. Without this a port could hold requests that are all
-// inside the block already, and the turn would pass it by.
+// Every port carries 16 streams, and a stream sends again only once its request is answered. A
+// port in the backlog sends whenever one of its streams is free, so its request FIFO does not run
+// dry and each request is eligible long before the one ahead of it is answered. A port joins
+// again only once every request it sent is answered.
 localparam int TURN_BLOCKS = 8192;
 
 bit [NUM_PORTS-1:0] turn_backlog;
@@ -94,13 +93,13 @@ task automatic test_port_turns();
   drain_backlog();
   turn_check = 1'b0;
 
-  $display("turn checks with 2, 3 and 4 ports in the turn: %0d, %0d, %0d", turn_checks[2],
-           turn_checks[3], turn_checks[4]);
-  $display("ports joined a running backlog and answered: %0d, responses out of turn: %0d",
+  $display("responses judged with 2, 3 and 4 ports waiting eligible: %0d, %0d, %0d",
+           turn_checks[2], turn_checks[3], turn_checks[4]);
+  $display("first requests of ports that joined a running backlog: %0d, responses out of turn: %0d",
            turn_joins, turn_faults);
   for (int n = 2; n <= NUM_PORTS; n++) begin
     if (turn_checks[n] == 0) begin
-      note_mismatch($sformatf("no response checked with %0d ports in the turn", n));
+      note_mismatch($sformatf("no response judged with %0d ports waiting eligible", n));
     end
   end
   if (turn_joins == 0) note_mismatch("no port joined a running backlog");
