@@ -2,7 +2,7 @@
 // Every port carries 16 streams, and a stream sends again only once its request is answered. A
 // port in the backlog sends whenever one of its streams is free, so its request FIFO does not run
 // dry and each request is eligible long before the one ahead of it is answered. A port joins
-// again only once every request it sent is answered.
+// again only once every request it sent is answered, so that every join starts from an idle port.
 localparam int TURN_BLOCKS = 8192;
 
 bit [NUM_PORTS-1:0] turn_backlog;
