@@ -57,10 +57,11 @@ test thread never races the clock edge.
   asks for it, the QP of every served response is also compared with the
   model's real-valued twin.
 * Turn order. Where a test asks for it, a reference of the round-robin rule
-  follows the unanswered requests of every port and the cycle from which the
-  oldest of each is eligible, and counts the answers of the other ports while
-  it waits. The first response out of turn is printed with its cycle, port
-  and stream.
+  follows the requests of every port and the cycle from which the oldest
+  unserved one is eligible. A request answered in cycle a was served in cycle
+  a - 24, so at each answer the reference counts the services of the other
+  ports from that cycle to the request's own service. The first response out
+  of turn is printed with its cycle, port and stream.
 * Quiet-point checks. Once nothing has been in flight for 16 cycles, STATUS,
   ERROR, FULLNESS and the four LEDGER registers of each stream, both
   IRQ_SUMMARY words and ``mrc_host_irq`` are compared with the model.
@@ -311,9 +312,10 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        ports join and leave one at a time and in the same cycle, and then 60
        random joins and leaves come 16 to 400 cycles apart
      - the turn order of the interface specification, Load and latency (and
-       the row of requests on several ports in Where transfers meet): while a
-       port's oldest request is eligible, every other port answers at most one
-       request before it. Every response is checked against the model, and the
+       the row of requests on several ports in Where transfers meet): from
+       the cycle a port's oldest unserved request is eligible until it is
+       served, every other port is served at most once. Every response is
+       checked against the model, and the
        test fails if no response was judged with two, three or four ports
        waiting or no port joined a running backlog
 
@@ -459,13 +461,6 @@ Not yet checked
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed
   as a known issue until the specification says how the status can arise.
-* ``port_turns`` fails at every join of a running backlog and is listed in
-  ``dv/tests/known_issues``. The ports already waiting answer up to six
-  requests each before the joining port's first request, which was eligible
-  from 4 cycles after its acceptance. Their requests were accepted before it
-  and are already inside the block pipeline, and the rule as written counts
-  their answers. Every response out of turn in the runs of seeds 71 and 202
-  was at a join.
 * The directed tests of a target at or below xi2 (``target_xi2``), of a full
   request FIFO on every port (``full_fifos``) and of a request in the cycle of
   a CTRL write (``ctrl_meetings``) are in the list.

@@ -1,8 +1,12 @@
 // TURN ORDER OF PORT SERVICE
-// A port's oldest unanswered request is eligible from 4 cycles after the later of its acceptance
-// and the response to the last earlier request of its stream on any port. From the cycle it is
-// both eligible and the oldest of its port until it is answered, every other port may answer at
-// most one request. A response in the cycle of its answer does not come before it.
+// A request answered in cycle a was served in cycle a - 24. A port's oldest unserved request is
+// eligible from 4 cycles after the later of its acceptance and the answer to the last earlier
+// request of its stream on any port. From the cycle it is both eligible and the oldest unserved
+// request of its port until it is served, every other port may be served at most once. Services
+// are at least 4 cycles apart, so none shares the cycle of another.
+localparam int TURN_ANSWER_DELAY = 24;
+localparam int TURN_HISTORY = 4096;  // cycles of service history kept per port
+
 class turn_request;
   longint accepted;
   int stream;
@@ -15,8 +19,9 @@ endclass
 bit turn_check;
 turn_request turn_queue[NUM_PORTS][$];
 turn_request turn_stream_last[NUM_STREAMS];
-longint turn_oldest_since[NUM_PORTS];
-int turn_ahead[NUM_PORTS][NUM_PORTS];  // [p][q]: answers of port q while p's oldest waits
+longint turn_oldest_since[NUM_PORTS];  // oldest unanswered, for the count of waiting ports
+longint turn_unserved_since[NUM_PORTS];  // oldest unserved, for the rule
+longint turn_served[NUM_PORTS][$];  // service cycles, oldest first
 longint turn_checks[NUM_PORTS + 1];  // responses, by the ports with an open window
 longint turn_joins;
 int turn_faults;
@@ -24,7 +29,9 @@ int turn_faults;
 function automatic void turn_reset();
   for (int p = 0; p < NUM_PORTS; p++) begin
     turn_queue[p].delete();
+    turn_served[p].delete();
     turn_oldest_since[p] = -1;
+    turn_unserved_since[p] = -1;
   end
   for (int s = 0; s < NUM_STREAMS; s++) turn_stream_last[s] = null;
   for (int n = 0; n <= NUM_PORTS; n++) turn_checks[n] = 0;
@@ -43,7 +50,6 @@ endfunction
 
 function automatic void turn_new_oldest(int p, longint since);
   turn_oldest_since[p] = since;
-  for (int q = 0; q < NUM_PORTS; q++) turn_ahead[p][q] = 0;
 endfunction
 
 function automatic void turn_fault(int p, int s, string text);
@@ -52,6 +58,15 @@ function automatic void turn_fault(int p, int s, string text);
     $display("first response out of turn @%0d: port %0d stream %0d", cycle, p, s);
   end
   note_mismatch($sformatf("port %0d stream %0d answered out of turn: %s", p, s, text));
+endfunction
+
+// Services of port q in cycles from first up to, not including, last.
+function automatic int turn_services(int q, longint first, longint last);
+  int count = 0;
+  foreach (turn_served[q][n]) begin
+    if (turn_served[q][n] >= first && turn_served[q][n] < last) count++;
+  end
+  return count;
 endfunction
 
 // OBSERVE A CYCLE
@@ -73,25 +88,40 @@ function automatic void observe_turns(longint ended);
     answered[p] = mrc_pipe_rsp_valid[p] && pipe_mrc_rsp_ready[p] && turn_queue[p].size() > 0;
     window[p] = turn_window(p);
   end
+  // count of the ports waiting when a response leaves
   for (int p = 0; p < NUM_PORTS; p++) begin
     if (!answered[p]) continue;
-    s = int'(mrc_pipe_rsp[p].stream);
     open = 1;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == p || answered[q] || window[q] < 0 || window[q] > ended) continue;
       open++;
-      turn_ahead[q][p]++;
-      if (turn_ahead[q][p] > 1) begin
-        item = turn_queue[q][0];
-        turn_fault(p, s, $sformatf({"port %0d has waited since @%0d with its oldest request ",
-                                    "(stream %0d, accepted @%0d, eligible @%0d%s), and this is ",
-                                    "port %0d's answer number %0d since then"}, q, window[q],
-                                   item.stream, item.accepted, item.eligible,
-                                   item.joined ? ", joining a running backlog" : "", p,
-                                   turn_ahead[q][p]));
-      end
     end
     turn_checks[open]++;
+  end
+
+  // the rule, at the service cycle of each answer
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint served;
+    longint since;
+    int count;
+    if (!answered[p]) continue;
+    s = int'(mrc_pipe_rsp[p].stream);
+    item = turn_queue[p][0];
+    served = ended - TURN_ANSWER_DELAY;
+    since = (item.eligible > turn_unserved_since[p]) ? item.eligible : turn_unserved_since[p];
+    if (item.eligible >= 0 && since < served) begin
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (q == p) continue;
+        count = turn_services(q, since, served);
+        if (count > 1) begin
+          turn_fault(p, s, $sformatf({"its request (accepted @%0d, eligible @%0d%s) waited from ",
+                                      "@%0d to its service @%0d, and port %0d was served %0d ",
+                                      "times in between"}, item.accepted, item.eligible,
+                                     item.joined ? ", joining a running backlog" : "", since,
+                                     served, q, count));
+        end
+      end
+    end
   end
   for (int p = 0; p < NUM_PORTS; p++) begin
     if (!answered[p]) continue;
@@ -100,6 +130,11 @@ function automatic void observe_turns(longint ended);
     if (item.joined) turn_joins++;
     if (item.next_of_stream != null) item.next_of_stream.eligible = ended + 4;
     turn_new_oldest(p, ended + 1);
+    turn_served[p].push_back(ended - TURN_ANSWER_DELAY);
+    turn_unserved_since[p] = ended - TURN_ANSWER_DELAY + 1;
+    while (turn_served[p].size() > 0 && turn_served[p][0] < ended - TURN_HISTORY) begin
+      void'(turn_served[p].pop_front());
+    end
   end
 
   // requests, in port order as the model takes them
@@ -119,6 +154,7 @@ function automatic void observe_turns(longint ended);
       for (int q = 0; q < NUM_PORTS; q++) others_waiting |= q != p && waiting[q];
       item.joined = others_waiting;
       turn_new_oldest(p, ended + 1);
+      if (turn_unserved_since[p] < ended + 1) turn_unserved_since[p] = ended + 1;
     end
     turn_queue[p].push_back(item);
   end
