@@ -56,6 +56,12 @@ test thread never races the clock edge.
   bounded at 40 cycles in tests that run at the specified load. Where a test
   asks for it, the QP of every served response is also compared with the
   model's real-valued twin.
+* Turn order. Where a test asks for it, a reference of the round-robin rule
+  follows the requests of every port and the cycle from which the oldest
+  unserved one is eligible. A request answered in cycle a was served in cycle
+  a - 24, so at each answer the reference counts the services of the other
+  ports from that cycle to the request's own service. The first response out
+  of turn is printed with its cycle, port and stream.
 * Quiet-point checks. Once nothing has been in flight for 16 cycles, STATUS,
   ERROR, FULLNESS and the four LEDGER registers of each stream, both
   IRQ_SUMMARY words and ``mrc_host_irq`` are compared with the model.
@@ -299,6 +305,19 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        matching the model, latency at most 40 and no request stall, errors
        charged to stream 5 only (FB_TIMEOUT), the number of lost feedbacks
        and the testbench's count of live entries on port 1 printed
+   * - ``port_turns``
+     - 64 streams with 16 on each port and N = 8,192, each stream sending
+       again only once its request is answered, responses taken without
+       backpressure. Backlogs begin from idle on two, four and three ports,
+       ports join and leave one at a time and in the same cycle, and then 60
+       random joins and leaves come 16 to 400 cycles apart
+     - the turn order of the interface specification, Load and latency (and
+       the row of requests on several ports in Where transfers meet): from
+       the cycle a port's oldest unserved request is eligible until it is
+       served, every other port is served at most once. Every response is
+       checked against the model, and the
+       test fails if no response was judged with two, three or four ports
+       waiting or no port joined a running backlog
 
 Cover points
 ------------
@@ -355,6 +374,13 @@ below.
   bitrate deviation, printed beside it, is the difference between the bits
   of the period and ``BITS_PER_FRAME`` times its 32 frames, over the latter.
   Only the error ratio is judged.
+* A request becomes the oldest of its port in the cycle after the answer to
+  the request ahead of it, or after its own acceptance on an idle port. The
+  answers of other ports are counted from the first cycle in which it is both
+  eligible and the oldest, and an answer in the cycle of its own answer does
+  not come before it. The round-robin rule is judged only while every
+  response is taken in its first valid cycle, and a response held back fails
+  the test.
 * Under a random start state the port checker skips the first clock edge,
   and the unit checkers stay off while their reset input is low. A flop
   whose asynchronous reset starts low sees no edge on it in a two-state
