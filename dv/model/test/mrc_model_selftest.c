@@ -412,7 +412,7 @@ static long long fill_port(long long cycle, int port, long long accepted) {
 }
 
 static void test_entry_age(void) {
-  int id[8];
+  int id[9];
   long long c;
   const stream_state* s = &model.streams[2];
   begin_case("entry age");
@@ -501,6 +501,23 @@ static void test_entry_age(void) {
   expect("committed bits after the new owner's feedback",
          find_frame(&model.streams[2], 0)->committed, 200);
   expect_read(c + 60, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+
+  // repeats of the dead blocks 1 and 2 take their indices again, the first at
+  // another reuse count and the second at the dead entry's own, where the
+  // late feedback is taken as the repeat's
+  id[7] = status_of(c + 62, 2, 2, 0, 1, STATUS_OK);
+  mrcm_response(2, id[7], 0x402);
+  mrcm_feedback(c + 64, 2, 0x002, 2, 0, 1, 100);
+  expect_read(c + 74, stream_addr(2, 0x54), 0x010, 0xFFFFFFFFu);
+  write_ok(c + 76, stream_addr(2, 0x54), 0x3FF);
+  mrcm_feedback(c + 78, 2, 0x402, 2, 0, 1, 100);
+  id[8] = status_of(c + 80, 2, 2, 0, 2, STATUS_OK);
+  mrcm_response(2, id[8], 0x003);
+  mrcm_feedback(c + 82, 2, 0x003, 2, 0, 2, 100);
+  expect("repeat retired by the late feedback", model.requests[id[8]].retired, 1);
+  expect("committed bits after the late feedback of the same reuse count",
+         find_frame(&model.streams[2], 0)->committed, 400);
+  expect_read(c + 92, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
 
   // the three dead blocks leave the frame through its timeout
   expect("outstanding blocks before the frame end", find_frame(&model.streams[2], 0)->outstanding,
