@@ -299,6 +299,31 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        matching the model, latency at most 40 and no request stall, errors
        charged to stream 5 only (FB_TIMEOUT), the number of lost feedbacks
        and the testbench's count of live entries on port 1 printed
+   * - ``late_feedback``
+     - streams 0 and 4 alone on port 0, reset values of GUARD_CYCLES and
+       FB_TIMEOUT, every feedback dropped unless the test sends it, age group
+       0 of the port all of stream 0, then stream 0 repeating block 40 of
+       frame 0 until an index comes back to a repeat at its old reuse count
+       (about 2,000 requests)
+     - late feedback (Entry age, Feedback) of a dead entry sent to an index
+       nobody took again, to an index taken by stream 4, by a repeat of the
+       same block at another reuse count and by stream 0 in frame 1 (all
+       unknown feedback, UNKNOWN_FB on stream 0 only, FULLNESS and the LEDGER
+       registers of both streams unchanged), and to a repeat at the same
+       reuse count (counts for the owner's block without an error), then the
+       owner's own feedback (unknown). Each case is found from the tags of
+       the responses and fails if it is not reached
+   * - ``timeout_queue``
+     - 64 streams on four ports at one request per 48 cycles, N = 32, three
+       frames ended by all streams in one transfer, feedback 256 blocks
+       behind, reset values of GUARD_CYCLES and FB_TIMEOUT, twice from reset
+       with every feedback of stream 0 and then of stream 63 lost
+     - every frame end after the first exactly at the guard and taken by all
+       64 streams (STATUS frame, no FE_IGNORED), each job of the last frame
+       end finished within 30,000 cycles and in ascending stream order as in
+       ``refit_bound``, the jobs from the lost stream on finished after its
+       timeout, FB_TIMEOUT on the lost stream only (Frame end, Timeout and
+       guard, Where transfers meet)
 
 Cover points
 ------------
@@ -413,7 +438,7 @@ Design review cases
    * - flushing a held stream, a request after a flush
      - ``gating``, ``isolation``, ``meetings``
    * - a timeout depending on other streams' jobs
-     - ``timeout``, ``meetings``
+     - ``timeout``, ``meetings``, ``timeout_queue``
    * - lost feedback filling a port's entries
      - ``lost_feedback``, ``age_edges``
    * - a flushed generation's feedback counting for a later generation
@@ -430,6 +455,9 @@ Not yet checked
   specification, "Feedback"), so ``isolation`` passes.
 * ``isolation_collide`` shows the accepted limitation that a coder delaying
   one stream's feedback for another's changes the first stream's QPs.
+* Late feedback matching a later owner is reached only with a block
+  repeated within one frame (``late_feedback``). A later owner of the same
+  stream, frame and block after a flush and restart is not tried.
 * History contents are compared only where the model predicts them.
 * NO_RECORD is not reached. A frame end is taken only once the stream's
   previous job has finished, and that job writes the record of the frame after

@@ -291,6 +291,8 @@ module tb;
       "age_edges": fork test_age_edges(); join
       "flush_generations": fork test_flush_generations(); join
       "lost_feedback": fork test_lost_feedback(); join
+      "late_feedback": fork test_late_feedback(); join
+      "timeout_queue": fork test_timeout_queue(); join
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end

@@ -401,3 +401,260 @@ task automatic test_lost_feedback();
   check_no_stall();
   compare_runs(reference_log, COUNT);
 endtask
+
+// LATE FEEDBACK
+// Streams 0 and 4 share port 0, which nothing else uses, and every feedback of the test is dropped
+// unless the test sends it. The 32 entries of stream 0 in age group 0 die at port request 320.
+// Their late feedback is then sent to an index nobody took again, and to indices taken again by
+// stream 4 and by stream 0 in its next frame. Stream 0 also repeats one block of frame 0 until an
+// index comes back to a repeat at another reuse count and then at the same one, where the late
+// feedback matches the later owner. The test finds each case from the tags of the responses.
+localparam int LATE_PORT = 0;
+localparam int LATE_STREAM = 0;
+localparam int LATE_OTHER = 4;
+localparam int LATE_BLOCK = 40;  // block of frame 0 that stream 0 repeats
+localparam int ENTRY_INDEX_W = 9;
+
+localparam int LATE_NONE = 0;
+localparam int LATE_OTHER_STREAM = 1;
+localparam int LATE_NEXT_FRAME = 2;
+localparam int LATE_OTHER_REUSE = 3;
+localparam int LATE_SAME_TAG = 4;
+
+block_item late_items[$];  // every request of port 0, in acceptance order
+int late_scanned;
+block_item late_index_holder[int];  // last response given each entry index
+block_item late_tag_holder[int];  // last response given each whole tag
+
+function automatic bit entry_dead(block_item item);
+  return port_accepted[item.port] > entry_death(item.port_number);
+endfunction
+
+function automatic bit entry_waiting(block_item item);
+  return item != null && item.fb_accept_cycle < 0 && entry_dead(item);
+endfunction
+
+function automatic bit is_repeat(block_item item);
+  return item.stream == LATE_STREAM && item.frame == 0 && item.block == LATE_BLOCK;
+endfunction
+
+// Walks the responses not yet seen and stops at the first one that takes the index of a dead
+// entry in the way the case asks for, returning that entry and the response that owns its index.
+function automatic bit late_scan(int kind, output block_item late, output block_item owner);
+  block_item item;
+  block_item by_index;
+  block_item by_tag;
+  int index;
+  bit found;
+  late = null;
+  owner = null;
+  while (late_scanned < late_items.size()) begin
+    item = late_items[late_scanned++];
+    if (!item.responded) begin
+      note_mismatch($sformatf("request %0d of port %0d has no response", item.port_number,
+                              item.port));
+      continue;
+    end
+    index = item.tag & ((1 << ENTRY_INDEX_W) - 1);
+    by_index = late_index_holder.exists(index) ? late_index_holder[index] : null;
+    by_tag = late_tag_holder.exists(item.tag) ? late_tag_holder[item.tag] : null;
+    late_index_holder[index] = item;
+    late_tag_holder[item.tag] = item;
+    found = 1'b0;
+    case (kind)
+      LATE_OTHER_STREAM:
+        found = item.stream == LATE_OTHER && entry_waiting(by_index) &&
+                by_index.stream == LATE_STREAM;
+      LATE_NEXT_FRAME:
+        found = item.stream == LATE_STREAM && item.frame == 1 && entry_waiting(by_index) &&
+                by_index.stream == LATE_STREAM && by_index.frame == 0;
+      LATE_OTHER_REUSE:
+        found = is_repeat(item) && entry_waiting(by_index) && is_repeat(by_index) &&
+                by_index.tag != item.tag;
+      LATE_SAME_TAG:
+        found = is_repeat(item) && entry_waiting(by_tag) && is_repeat(by_tag);
+      default: ;
+    endcase
+    if (found) begin
+      late = (kind == LATE_SAME_TAG) ? by_tag : by_index;
+      owner = item;
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+task automatic late_requests(int s, int frame, ref int block, input bit repeat_block,
+                             input int count);
+  for (int k = 0; k < count; k++) begin
+    send_request(LATE_PORT, s, frame, block, -1, STATUS_OK);
+    late_items.push_back(last_directed(LATE_PORT));
+    if (!repeat_block) block++;
+  end
+  wait_quiet();
+endtask
+
+// Sends requests in small groups until the case is reached, or fails once limit requests found
+// no case.
+task automatic late_search(int kind, int s, int frame, ref int block, input bit repeat_block,
+                           input int limit, input string what, output block_item late,
+                           output block_item owner);
+  int sent;
+  sent = 0;
+  late = null;
+  owner = null;
+  while (!late_scan(kind, late, owner)) begin
+    if (sent >= limit) begin
+      note_mismatch($sformatf("%s: no case within %0d requests", what, limit));
+      return;
+    end
+    late_requests(s, frame, block, repeat_block, 8);
+    sent += 8;
+  end
+  $display("%s: %0d requests sent", what, sent);
+endtask
+
+// The block's own feedback, with its tag and plant bits, at a cycle of the test's choosing.
+function automatic void send_late_feedback(block_item item, longint due);
+  feedback_item fb;
+  fb = make_feedback(item);
+  fb.due = due;
+  extra_queue[item.port].push_back(fb);
+endfunction
+
+// Sends the late feedback and checks both streams' error bits and ledger against the
+// specification's match rule, besides the model.
+task automatic late_case(block_item late, block_item owner, bit counts, string what,
+                         bit retired = 1'b0);
+  int earlier[2][3];
+  int later[2][3];
+  int offsets[3] = '{OFFSET_FULLNESS, OFFSET_LEDGER_COMMITTED, OFFSET_LEDGER_OUTSTANDING};
+  int streams[2] = '{LATE_STREAM, LATE_OTHER};
+  int bits;
+  int error;
+  int want;
+
+  if (late == null) return;
+  if (owner == null) begin
+    $display("%s: request %0d, tag 0x%03h, no owner of its index", what, late.port_number,
+             late.tag);
+  end else begin
+    $display("%s: request %0d, tag 0x%03h, owner request %0d, tag 0x%03h, stream %0d frame %0d block %0d",
+             what, late.port_number, late.tag, owner.port_number, owner.tag, owner.stream,
+             owner.frame, owner.block);
+  end
+  if (!retired && !entry_dead(late)) note_mismatch($sformatf("%s: the entry is not dead yet", what));
+  apb_write(stream_reg(LATE_STREAM, OFFSET_ERROR), 'h3FF);
+  apb_write(stream_reg(LATE_OTHER, OFFSET_ERROR), 'h3FF);
+  wait_cycles(16);
+  for (int k = 0; k < 2; k++) begin
+    for (int j = 0; j < 3; j++) apb_read(stream_reg(streams[k], offsets[j]), earlier[k][j]);
+  end
+
+  bits = plant_bits(late, late.rsp_qp);
+  send_late_feedback(late, cycle + 4);
+  wait_quiet();
+  if (late.fb_accept_cycle < 0) note_mismatch($sformatf("%s: feedback never sent", what));
+
+  error = counts ? 0 : 1 << ERR_UNKNOWN_FB;
+  expect_word(LATE_STREAM, OFFSET_ERROR, 'h3FF, error, {"ERROR after ", what});
+  expect_word(LATE_OTHER, OFFSET_ERROR, 'h3FF, 0, {"ERROR of the other stream after ", what});
+  for (int k = 0; k < 2; k++) begin
+    for (int j = 0; j < 3; j++) apb_read(stream_reg(streams[k], offsets[j]), later[k][j]);
+  end
+  for (int k = 0; k < 2; k++) begin
+    for (int j = 0; j < 3; j++) begin
+      want = earlier[k][j];
+      if (counts && k == 0 && j < 2) want += bits;
+      if (counts && k == 0 && j == 2) want -= 1;
+      if (later[k][j] != want) begin
+        note_mismatch($sformatf("%s: stream %0d register 0x%02h reads %0d, expected %0d", what,
+                                streams[k], offsets[j], later[k][j], want));
+      end
+    end
+  end
+  check_registers(0, LATE_OTHER + 1);
+endtask
+
+task automatic test_late_feedback();
+  block_item first_group[$];
+  block_item late;
+  block_item owner;
+  logic [NUM_STREAMS-1:0] mask;
+  int block;
+  int other_block;
+  int repeat_block;
+
+  reset_block();
+  config_stream(LATE_STREAM, LATE_PORT, 64, default_rate(LATE_STREAM, 64));
+  config_stream(LATE_OTHER, LATE_PORT, 8192, default_rate(LATE_OTHER, 8192));
+  start_stream(LATE_STREAM);
+  start_stream(LATE_OTHER);
+  wait_active(LATE_STREAM, 1);
+  wait_active(LATE_OTHER, 1);
+  late_items.delete();
+  late_index_holder.delete();
+  late_tag_holder.delete();
+  late_scanned = 0;
+  stream_feedback_lost[LATE_STREAM] = 1'b1;
+
+  // age group 0 of the port, all stream 0, then stream 4 with feedback up to request 320
+  block = 0;
+  late_requests(LATE_STREAM, 0, block, 1'b0, 32);
+  for (int k = 0; k < 32; k++) begin
+    first_group.push_back(late_items[k]);
+    expect_port_number(late_items[k], k);
+  end
+  other_block = 0;
+  late_requests(LATE_OTHER, 0, other_block, 1'b0, 321 - int'(port_accepted[LATE_PORT]));
+  void'(late_scan(LATE_NONE, late, owner));
+  foreach (first_group[k]) begin
+    if (!entry_dead(first_group[k])) note_mismatch($sformatf("request %0d still live at request %0d",
+                                                            k, port_accepted[LATE_PORT] - 1));
+  end
+
+  // a dead entry whose index nobody took again
+  late = null;
+  foreach (first_group[k]) begin
+    if (late_index_holder[first_group[k].tag & ((1 << ENTRY_INDEX_W) - 1)] == first_group[k]) begin
+      late = first_group[k];
+      break;
+    end
+  end
+  if (late == null) note_mismatch("every index of age group 0 was taken again");
+  late_case(late, null, 1'b0, "dead entry, index free");
+
+  // the index taken by stream 4, whose entries now stay live until they die
+  stream_feedback_lost[LATE_OTHER] = 1'b1;
+  late_search(LATE_OTHER_STREAM, LATE_OTHER, 0, other_block, 1'b0, 1024,
+              "index taken by another stream", late, owner);
+  late_case(late, owner, 1'b0, "index taken by another stream");
+
+  // the repeated block, first at another reuse count of its index, then at the same one
+  repeat_block = LATE_BLOCK;
+  late_search(LATE_OTHER_REUSE, LATE_STREAM, 0, repeat_block, 1'b1, 1024,
+              "index taken by the same block at another reuse count", late, owner);
+  late_case(late, owner, 1'b0, "index taken by the same block at another reuse count");
+  late_search(LATE_SAME_TAG, LATE_STREAM, 0, repeat_block, 1'b1,
+              (8 << ENTRY_INDEX_W) + 512,
+              "index taken by the same block at the same reuse count", late, owner);
+  late_case(late, owner, 1'b1, "index taken by the same block at the same reuse count");
+
+  // the owner's own feedback after the late one retired its entry
+  if (owner != null) late_case(owner, null, 1'b0, "the owner's own feedback", 1'b1);
+
+  // the index taken by stream 0 in frame 1
+  mask = '0;
+  mask[LATE_STREAM] = 1'b1;
+  send_frame_end(mask);
+  block = 0;
+  late_search(LATE_NEXT_FRAME, LATE_STREAM, 1, block, 1'b0, 64, "index taken in the next frame",
+              late, owner);
+  late_case(late, owner, 1'b0, "index taken in the next frame");
+
+  // frame 0 ends through its timeout
+  wait_until(fe_last_cycle + fb_timeout_cycles + 16);
+  expect_word(LATE_STREAM, OFFSET_ERROR, 1 << ERR_FB_TIMEOUT, 1 << ERR_FB_TIMEOUT,
+              "ERROR after the timeout of frame 0");
+  check_registers(0, LATE_OTHER + 1);
+endtask

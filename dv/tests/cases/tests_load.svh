@@ -119,3 +119,67 @@ task automatic test_big_frame();
   send_request(1, 1, stream_frame[1], (1 << BLOCK_W) - 1, -1, STATUS_CLAMPED);
   check_registers(0, 2);
 endtask
+
+// TIMEOUT IN A FULL JOB QUEUE
+// All 64 streams end every frame in one transfer at the specified load, with every entropy coder
+// 256 blocks behind. With N = 32 each port's frame takes 512 slots of 48 cycles, so the traffic
+// is done before the guard allows the next frame end and every later frame end lands exactly at
+// the guard. One stream loses all its feedback, so its job waits FB_TIMEOUT for each frame and
+// the jobs queued behind it wait too. GUARD_CYCLES and FB_TIMEOUT keep their reset values. The
+// test runs twice from reset, with the lost stream first and last in the queue.
+task automatic test_timeout_queue();
+  localparam int FRAMES = 3;
+  localparam int BLOCKS = 32;
+  int lost_streams[2] = '{0, NUM_STREAMS - 1};
+  int lost;
+  longint previous_end;
+  int job_time;
+  int frame_ends;
+
+  for (int run = 0; run < 2; run++) begin
+    lost = lost_streams[run];
+    reset_block();
+    setup_streams(0, NUM_STREAMS, BLOCKS);
+    for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 256 * port_spacing[p];
+    latency_check = 1'b1;
+    stream_feedback_lost[lost] = 1'b1;
+    fe_last_cycle = -1;
+    start_traffic(0, NUM_STREAMS, FRAMES, FE_SYNC);
+
+    // every frame end after the first at exactly the guard
+    previous_end = fe_last_cycle;
+    frame_ends = 0;
+    while (!traffic_done()) begin
+      @(negedge clk);
+      if (fe_last_cycle == previous_end) continue;
+      if (fe_last_mask != '1) note_mismatch("a frame end did not carry all 64 streams");
+      if (frame_ends > 0 && fe_last_cycle != previous_end + guard_cycles) begin
+        note_mismatch($sformatf("frame end @%0d, %0d cycles after the one before, not at the guard",
+                                fe_last_cycle, fe_last_cycle - previous_end));
+      end
+      $display("run %0d: frame end @%0d", run, fe_last_cycle);
+      previous_end = fe_last_cycle;
+      frame_ends++;
+    end
+    fe_mode = FE_OFF;
+    check_no_stall();
+    check_job_times(0, NUM_STREAMS, fe_last_cycle, FRAMES - 1);
+
+    // the lost stream's job waits for its frame's timeout, and the later streams' jobs behind it
+    for (int s = lost; s < NUM_STREAMS; s++) begin
+      apb_read(stream_reg(s, OFFSET_JOB_TIME), job_time);
+      if (longint'(unsigned'(job_time)) < fe_last_cycle + fb_timeout_cycles) begin
+        note_mismatch($sformatf("stream %0d: job finished @%0d, before the timeout of stream %0d @%0d",
+                                s, unsigned'(job_time), lost, fe_last_cycle + fb_timeout_cycles));
+      end
+    end
+
+    // every frame end taken, and only the lost stream timed out
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      expect_word(s, OFFSET_STATUS, 'hFFFF0003, (FRAMES << 16) | 2, "STATUS after the last frame end");
+      expect_word(s, OFFSET_ERROR, (1 << ERR_FE_IGNORED) | (1 << ERR_FB_TIMEOUT),
+                  s == lost ? 1 << ERR_FB_TIMEOUT : 0, "ERROR after the last frame end");
+    end
+    check_registers(0, NUM_STREAMS);
+  end
+endtask
