@@ -239,7 +239,7 @@ module tb;
   // TEST SELECTION
   initial begin : main
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
-    tb_seed = $urandom;
+    if (!$value$plusargs("seed=%d", tb_seed)) tb_seed = 0;
     $display("test %s, stimulus seed %0d", test_name, tb_seed);
     defaults();
     // Each test runs in a fork of its own, so that Verilator compiles it into a

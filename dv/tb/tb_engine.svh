@@ -453,8 +453,9 @@ function automatic void drive_idle();
     pipe_mrc_fe_mask <= '1;
     pipe_mrc_rsp_ready <= '1;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pipe_mrc_req[p] <= {$urandom, $urandom, $urandom};
-      ec_mrc_fb[p] <= {$urandom, $urandom, $urandom};
+      pipe_mrc_req[p] <= {edge_draw(31, 3 * p), edge_draw(31, 3 * p + 1),
+                          edge_draw(31, 3 * p + 2)};
+      ec_mrc_fb[p] <= {edge_draw(32, 3 * p), edge_draw(32, 3 * p + 1), edge_draw(32, 3 * p + 2)};
     end
     apb_psel <= 1'b1;
     apb_penable <= 1'b1;
@@ -520,7 +521,7 @@ always @(posedge clk) begin : engine
     drive_apb();
     for (int p = 0; p < NUM_PORTS; p++) begin
       pipe_mrc_rsp_ready[p] <= (port_ready_percent[p] >= 100) ? 1'b1 :
-                               ($urandom_range(99) < port_ready_percent[p]);
+                               (edge_draw(33, p) % 100 < port_ready_percent[p]);
     end
   end
 

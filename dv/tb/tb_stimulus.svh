@@ -17,6 +17,11 @@ function automatic real draw(int stream, int frame, int block, int salt);
   return real'(h) / 4294967296.0;
 endfunction
 
+// Draws of one clock edge, for the reset noise and the response backpressure.
+function automatic int unsigned edge_draw(int salt, int index);
+  return mix32(mix32(mix32(tb_seed, salt), 32'(total_edges)), index);
+endfunction
+
 function automatic int clamp_int(real value, int high);
   if (value <= 0.0) return 0;
   if (value >= real'(high)) return high;
