@@ -37,6 +37,12 @@ test thread never races the clock edge.
   block, with letterbox bars (rows of zero MAD and VOD and P0 of 255) and a
   fade to black as options. Because no draw depends on the order of others, a
   fault on one stream cannot change another stream's stimulus.
+* Seed. Every draw of the testbench is a hash of the ``+seed`` plusarg: the
+  statistics and plant noise with the stream, frame and block, and the
+  response backpressure and reset noise with the clock edge. One list seed
+  therefore gives the same stimulus in the simulator and in Verilator. Only
+  the start state of ``+random_start`` tests is drawn by each simulator in
+  its own way.
 * Entropy-coder plant. Each response gets one feedback with its tag, sent a
   fixed number of cycles after the request's acceptance (the lag in request
   slots times the slot spacing). The bits follow
@@ -674,10 +680,9 @@ from the two excluded bins. The build took 393 s and ``accuracy`` alone 809 s.
      - 98.4% (1833/1862)
      - 97.8% (1316/1345)
 
-Both totals meet the target. The known issues failed as listed. The testbench
-draws its stimulus seed with ``$urandom``, whose sequence differs between the
-two simulators, so the same list seed gives other statistics and plant noise
-in each, and figures such as those of ``accuracy`` differ between them.
+Both totals meet the target. The known issues failed as listed. In this run
+the testbench still drew its stimulus seed with ``$urandom``, so the same list
+seed gave other statistics and plant noise than in the simulator.
 
 These points were left unhit:
 

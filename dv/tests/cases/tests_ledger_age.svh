@@ -403,8 +403,9 @@ task automatic test_lost_feedback();
 endtask
 
 // LATE FEEDBACK
-// Streams 0 and 4 share port 0, which nothing else uses, and every feedback of the test is dropped
-// unless the test sends it. The 32 entries of stream 0 in age group 0 die at port request 320.
+// Streams 0 and 4 share port 0, which nothing else uses. Stream 0 loses every feedback the test
+// does not send itself, and stream 4 does too once it has filled the port up to request 320,
+// where the 32 entries of stream 0 in age group 0 die.
 // Their late feedback is then sent to an index nobody took again, and to indices taken again by
 // stream 4 and by stream 0 in its next frame. Stream 0 also repeats one block of frame 0 until an
 // index comes back to a repeat at another reuse count and then at the same one, where the late
