@@ -42,7 +42,9 @@ test thread never races the clock edge.
   response backpressure and reset noise with the clock edge. One list seed
   therefore gives the same stimulus in the simulator and in Verilator. Only
   the start state of ``+random_start`` tests is drawn by each simulator in
-  its own way.
+  its own way. In ``make test-top`` and ``make test-verilator-top`` over the
+  whole list, every test printed the same lines in both, apart from the
+  simulators' own messages.
 * Entropy-coder plant. Each response gets one feedback with its tag, sent a
   fixed number of cycles after the request's acceptance (the lag in request
   slots times the slot spacing). The bits follow
