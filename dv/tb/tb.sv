@@ -242,7 +242,7 @@ module tb;
   // TEST SELECTION
   initial begin : main
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
-    tb_seed = $urandom;
+    if (!$value$plusargs("seed=%d", tb_seed)) tb_seed = 0;
     $display("test %s, stimulus seed %0d", test_name, tb_seed);
     defaults();
     // Each test runs in a fork of its own, so that Verilator compiles it into a
@@ -295,6 +295,8 @@ module tb;
       "flush_generations": fork test_flush_generations(); join
       "lost_feedback": fork test_lost_feedback(); join
       "port_turns": fork test_port_turns(); join
+      "late_feedback": fork test_late_feedback(); join
+      "timeout_queue": fork test_timeout_queue(); join
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end
