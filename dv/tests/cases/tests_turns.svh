@@ -85,10 +85,10 @@ task automatic test_port_turns();
 
   // random joins and leaves, some closer together than a response takes
   for (int step = 0; step < steps; step++) begin
-    p = $urandom_range(NUM_PORTS - 1);
+    p = int'(mix32(mix32(tb_seed, 71), 2 * step) % NUM_PORTS);
     if (turn_backlog[p]) change_backlog('0, NUM_PORTS'(1) << p);
     else if (port_idle(p)) change_backlog(NUM_PORTS'(1) << p, '0);
-    wait_cycles($urandom_range(400, 16));
+    wait_cycles(16 + int'(mix32(mix32(tb_seed, 71), 2 * step + 1) % 385));
   end
   drain_backlog();
   turn_check = 1'b0;
