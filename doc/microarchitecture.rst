@@ -257,6 +257,11 @@ job to ``mrc_alloc`` (``fit_alloc_job_valid``, ``fit_alloc_job``,
 queueing until ``mrc_alloc`` finishes it (``alloc_fit_job_done_valid``,
 ``alloc_fit_job_done_stream``) or the job is dropped.
 
+A job is queued in the cycle after its frame end or start was taken and
+carries the stream's generation of the cycle it was taken in, which the fit
+keeps as a one-cycle delayed copy of ``regs_stream_gen``. A flush taken in the
+same cycle as a frame end therefore makes that frame end's job stale.
+
 A job whose generation is no longer the stream's is dropped when it reaches
 the head of the queue, or at once if it is already polling for its frame, so a
 flushed stream's job never waits for its frame. A dropped job behind the head

@@ -31,6 +31,7 @@ module mrc_fit_queue
 
   logic [NUM_STREAMS-1:0] start_onehot;
   logic push_valid;
+  logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_accept_q;
 
   mrc_job_kind_e job_kind_q[NUM_STREAMS];
   logic [FRAME_W-1:0] job_frame_q[NUM_STREAMS];
@@ -66,12 +67,23 @@ module mrc_fit_queue
   assign push_valid = (push_mask != '0);
 
   // PER-STREAM JOB DESCRIPTORS
+  // A job is pushed the cycle after its frame end or start was taken, and a
+  // flush taken in that same cycle has already advanced the generation. The
+  // job takes the generation of the cycle before, so that such a job is stale.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_accept_q <= '0;
+    end else begin
+      gen_accept_q <= regs_stream_gen;
+    end
+  end
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_job
     always_ff @(posedge clk) begin
       if (push_mask[s]) begin
         job_kind_q[s] <= start_onehot[s] ? JOB_START : JOB_FRAME;
         job_frame_q[s] <= start_onehot[s] ? '0 : regs_stream_frame[s];
-        job_gen_q[s] <= regs_stream_gen[s];
+        job_gen_q[s] <= gen_accept_q[s];
         job_commit_q[s] <= !start_onehot[s] && regs_fe_commit_mask[s];
       end
     end

@@ -72,6 +72,7 @@ module mrc_fit_checker
   mrc_job_t held_job_q;
   logic held_valid_q;
   logic level_write;
+  logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_taken_q;  // generation of the cycle before
 
   always_comb begin
     push_mask = regs_fe_valid ? regs_fe_mask : '0;
@@ -81,6 +82,16 @@ module mrc_fit_checker
   end
 
   assign handoff = fit_alloc_job_valid && alloc_fit_job_ready;
+
+  // A job belongs to the generation of the cycle its frame end or start was
+  // taken, one cycle before it is queued.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_taken_q <= '0;
+    end else begin
+      gen_taken_q <= regs_stream_gen;
+    end
+  end
 
   // REFERENCE ORDER
   // Jobs leave either by hand-off or by drop. Only the front end drops, so a
@@ -110,7 +121,7 @@ module mrc_fit_checker
           expected_q[s].stream <= STREAM_W'(s);
           expected_q[s].frame <= (regs_fit_start_valid && 32'(regs_fit_start_stream) == s) ?
                                  '0 : regs_stream_frame[s];
-          expected_q[s].gen <= regs_stream_gen[s];
+          expected_q[s].gen <= gen_taken_q[s];
           expected_q[s].commit <= regs_fe_valid && regs_fe_commit_mask[s];
         end
       end
