@@ -573,7 +573,11 @@ module mrc_fit_engine
         end
       end
       ENG_SIG_SCALE:        state_next = ENG_SIG_CHECK;
-      ENG_SIG_CHECK:        state_next = (sigma_new_q == '0) ? ENG_OFFSET : ENG_PASS;
+      // A sigma kept at SD = 0 goes on even when it is 0, only a computed g1
+      // of 0 ends the fit.
+      ENG_SIG_CHECK: begin
+        state_next = (sum_d_q != '0 && sigma_new_q == '0) ? ENG_OFFSET : ENG_PASS;
+      end
       ENG_LOG:              state_next = ENG_LOG_SUM;
       ENG_LOG_SUM:          state_next = ENG_OFFSET;
       ENG_OFFSET:           state_next = ENG_WAIT_PRED;

@@ -277,6 +277,14 @@ module mrc_fit_tb;
     run_job(entries, 4096, 16, 32'h07000, 3, half, 1);
     half = !half;
 
+    // a sigma of 0 that SD = 0 keeps, because every VOD is 0, and the fit goes on
+    entries.delete();
+    for (int i = 0; i < 6; i++) begin
+      entries.push_back('{bits: 4000 + 900 * i, qp: 560 - 32 * i, mad: 400 + 8 * i, vod: 0});
+    end
+    run_job(entries, 0, 16, 32'h07000, 2, half, 0);
+    half = !half;
+
     // the largest and smallest values of every field
     entry = '{bits: 24'hFFFFFF, qp: 0, mad: 16'hFFFF, vod: 24'hFFFFFF};
     entries = {entry, entry};
