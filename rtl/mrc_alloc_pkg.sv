@@ -36,8 +36,8 @@ package mrc_alloc_pkg;
     logic [5:0][WEIGHT_W-1:0] weight;
     logic [QP_W-1:0] qp_min;
     logic [QP_W-1:0] qp_max;
-    logic [FBITS_W-1:0] buf_high;
-    logic [FBITS_W-1:0] buf_low;
+    logic signed [FBITS_W-1:0] buf_high;
+    logic signed [FBITS_W-1:0] buf_low;
     logic [STEP_W-1:0] buf_step;
     // rate and structure
     logic [FBITS_W-1:0] bits_per_frame;

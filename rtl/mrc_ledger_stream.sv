@@ -60,6 +60,7 @@ module mrc_ledger_stream
 );
 
   localparam int unsigned BUFFER_W = FBITS_W + 2;  // buffer arithmetic without wrap
+  localparam logic signed [BUFFER_W-1:0] FULLNESS_MAX = BUFFER_W'((64'd1 << (FBITS_W - 1)) - 1);
 
   typedef struct packed {
     logic valid;
@@ -97,9 +98,9 @@ module mrc_ledger_stream
   logic timer_hit;
   logic timeout_fire;
   logic [FBITS_W-1:0] timeout_alloc;
-  logic [FBITS_W-1:0] level_fed;
+  logic signed [BUFFER_W-1:0] level_sum;
+  logic signed [FBITS_W-1:0] level_fed;
   logic signed [BUFFER_W-1:0] level_drained;
-  logic signed [BUFFER_W-1:0] level_over;
 
   assign fb_any = |fb_slot_hit;
 
@@ -189,12 +190,17 @@ module mrc_ledger_stream
 
   // BUFFER LEVEL
   // Feedback of the cycle before a frame end lands with it, and is added
-  // before the drain.
-  assign level_fed = fullness_q + FBITS_W'(fb_bits);
-  assign level_drained = BUFFER_W'(fullness_q) + BUFFER_W'(fb_bits) - BUFFER_W'(bits_per_frame_q);
-  assign level_over = BUFFER_W'(fullness_q) + BUFFER_W'(fb_bits) - BUFFER_W'(buf_size_q);
+  // before the drain. The fullness is signed and saturates when feedback is
+  // added, and the buffer size and rate are unsigned.
+  assign level_sum = $signed({{(BUFFER_W - FBITS_W) {fullness_q[FBITS_W-1]}}, fullness_q}) +
+      $signed(BUFFER_W'(fb_bits));
+  assign level_fed = (level_sum > FULLNESS_MAX) ? FBITS_W'(FULLNESS_MAX) : FBITS_W'(level_sum);
+  assign level_drained = $signed({{(BUFFER_W - FBITS_W) {level_fed[FBITS_W-1]}}, level_fed}) -
+      $signed(BUFFER_W'(bits_per_frame_q));
 
-  assign overflow = fb_any && !setup_valid && level_over > 0;
+  assign overflow = fb_any && !setup_valid &&
+      $signed({{(BUFFER_W - FBITS_W) {level_fed[FBITS_W-1]}}, level_fed}) >
+      $signed(BUFFER_W'(buf_size_q));
   assign underflow = fe_valid && !setup_valid && level_drained < 0;
   assign timeout = timeout_fire && !setup_valid;
 

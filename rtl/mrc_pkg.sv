@@ -193,9 +193,9 @@ package mrc_pkg;
     logic [STEP_W-1:0] buf_step;
     logic [FBITS_W-1:0] bits_per_frame;
     logic [FBITS_W-1:0] buf_size;
-    logic [FBITS_W-1:0] buf_init;
-    logic [FBITS_W-1:0] buf_high;
-    logic [FBITS_W-1:0] buf_low;
+    logic signed [FBITS_W-1:0] buf_init;
+    logic signed [FBITS_W-1:0] buf_high;
+    logic signed [FBITS_W-1:0] buf_low;
     logic [5:0][WEIGHT_W-1:0] weight;  // I, P, B1, B2, B3, B4
   } mrc_scfg_t;
 
@@ -350,7 +350,7 @@ package mrc_pkg;
     logic [STREAM_W-1:0] stream;
     logic [FBITS_W-1:0]  bits_per_frame;
     logic [FBITS_W-1:0]  buf_size;
-    logic [FBITS_W-1:0]  buf_init;
+    logic signed [FBITS_W-1:0] buf_init;
   } mrc_ledger_cfg_t;
 
   // committed rate and buffer size for the ledger
