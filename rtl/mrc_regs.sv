@@ -316,6 +316,7 @@ module mrc_regs
   logic [NUM_STREAMS-1:0] stream_fe_ignored;
   logic ctrl_write;
   logic port_write;
+  logic [CYCLES_W-1:0] guard_cycles_next;
 
   assign ctrl_write = write_fire && (access_q.sel == SEL_CTRL);
   assign port_write = shadow_write && (access_q.index == 4'd0) && wstrb_q[0];
@@ -327,6 +328,7 @@ module mrc_regs
       .rst_n                           (rst_n),
       .regs_ctl_now                    (timestamp_q[CYCLES_W-1:0]),
       .regs_ctl_guard_cycles           (regs_gcfg.min_frame_cycles),
+      .regs_ctl_guard_cycles_next      (guard_cycles_next),
       .regs_ctl_ctrl_write_valid       (ctrl_write),
       .regs_ctl_ctrl_write_stream      (STREAM_W'(access_q.stream)),
       .regs_ctl_ctrl_write_enable_valid(wstrb_q[0]),
@@ -372,14 +374,15 @@ module mrc_regs
   mrc_regs_global #(
       .access_t(access_t)
   ) u_global (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_fire  (write_fire),
-      .access_q    (access_q),
-      .wdata_q     (wdata_q),
-      .wstrb_q     (wstrb_q),
-      .global_rdata(global_rdata),
-      .regs_gcfg   (regs_gcfg)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_fire       (write_fire),
+      .access_q         (access_q),
+      .wdata_q          (wdata_q),
+      .wstrb_q          (wstrb_q),
+      .global_rdata     (global_rdata),
+      .regs_gcfg        (regs_gcfg),
+      .guard_cycles_next(guard_cycles_next)
   );
 
   assign regs_timestamp = timestamp_q;

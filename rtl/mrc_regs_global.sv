@@ -17,7 +17,8 @@ module mrc_regs_global
     input logic [3:0] wstrb_q,
     output logic [31:0] global_rdata,
 
-    output mrc_gcfg_t regs_gcfg
+    output mrc_gcfg_t regs_gcfg,
+    output logic [CYCLES_W-1:0] guard_cycles_next  // with this cycle's write
 );
 
   localparam int unsigned GUARD_W = 15;
@@ -109,6 +110,9 @@ module mrc_regs_global
       endcase
     end
   end
+
+  assign guard_cycles_next = (write_fire && access_q.sel == SEL_GUARD) ?
+      CYCLES_W'(GUARD_W'(byte_merge(32'(guard_q), wdata_q, wstrb_q))) : CYCLES_W'(guard_q);
 
   always_comb begin
     regs_gcfg.min_frame_cycles = CYCLES_W'(guard_q);

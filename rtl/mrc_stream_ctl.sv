@@ -10,6 +10,7 @@ module mrc_stream_ctl
     // Time and guard
     input logic [CYCLES_W-1:0] regs_ctl_now,
     input logic [CYCLES_W-1:0] regs_ctl_guard_cycles,
+    input logic [CYCLES_W-1:0] regs_ctl_guard_cycles_next,  // with this cycle's write
 
     // CTRL and CFG0 writes accepted this cycle
     input logic                regs_ctl_ctrl_write_valid,
@@ -56,12 +57,19 @@ module mrc_stream_ctl
 
   // GUARD LENGTH
   // A guard of zero cycles cannot be met by a state entered at the end of
-  // the current cycle, so it is run as one cycle.
+  // the current cycle, so it is run as one cycle. A frame end's wait begins in
+  // its own cycle and a state's wait in the cycle after the decision, so a
+  // restart decided in the cycle of a GUARD_CYCLES write takes the new value.
   logic [CYCLES_W-1:0] guard_length;
   logic [CYCLES_W-1:0] guard_deadline;
+  logic [CYCLES_W-1:0] state_guard_length;
+  logic [CYCLES_W-1:0] state_guard_deadline;
 
   assign guard_length   = (regs_ctl_guard_cycles == '0) ? CYCLES_W'(1) : regs_ctl_guard_cycles;
   assign guard_deadline = regs_ctl_now + guard_length;
+  assign state_guard_length = (regs_ctl_guard_cycles_next == '0) ? CYCLES_W'(1) :
+      regs_ctl_guard_cycles_next;
+  assign state_guard_deadline = regs_ctl_now + state_guard_length;
 
   // FRAME-END HANDSHAKE
   // Ready is the synchronized reset itself, a flop output, so that it is high
@@ -230,7 +238,10 @@ module mrc_stream_ctl
           frame_q[s] <= frame_q[s] + FRAME_W'(1);
         end
 
-        if (enter_starting[s] || enter_flushing[s] || fe_taken[s]) begin
+        if (enter_starting[s] || enter_flushing[s]) begin
+          deadline_q[s]   <= state_guard_deadline;
+          guard_open_q[s] <= 1'b0;
+        end else if (fe_taken[s]) begin
           deadline_q[s]   <= guard_deadline;
           guard_open_q[s] <= 1'b0;
         end else if (enter_active || (regs_ctl_now == deadline_q[s])) begin
