@@ -73,11 +73,12 @@ module mrc_stream_ctl
 
   // FRAME-END HANDSHAKE
   // Ready is the synchronized reset itself, a flop output, so that it is high
-  // from the first cycle after release.
+  // from the first cycle after release. The fire term leaves the reset out,
+  // because every flop it feeds is held in reset while rst_n is low.
   logic fe_fire;
 
   assign mrc_pipe_fe_ready = rst_n;
-  assign fe_fire = pipe_mrc_fe_valid && rst_n;
+  assign fe_fire = pipe_mrc_fe_valid;
 
   // STREAM REGISTERS
   mrc_stream_state_e [NUM_STREAMS-1:0] state_q;
