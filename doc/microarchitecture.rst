@@ -136,8 +136,12 @@ than its last stage. Exactly ``BLK_LATENCY`` cycles after issue it presents
 the response (``blk_arb_rsp_valid``, ``blk_arb_rsp``), the ledger entry
 (``blk_ledger_wb_valid``, ``blk_ledger_wb``) and the end of the stream's
 occupancy (``blk_arb_done_valid``, ``blk_arb_done_stream``). The ledger
-applies the writeback at the end of that cycle, so a request of the same
-stream issued in the next cycle sees it.
+registers the writeback at the end of that cycle d and adds it to the stream's
+counters at the end of cycle d + 1. ``mrc_arb`` clears the stream's busy bit
+with the done pulse, grants its next request in cycle d + 1 at the earliest
+and issues it from its issue register one cycle after the grant, so the
+stream's next request is issued in cycle d + 2 or later and sees the
+writeback.
 
 Feedback and frame-end path
 ---------------------------

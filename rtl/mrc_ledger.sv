@@ -440,23 +440,20 @@ module mrc_ledger
   end
 
   // ALLOCATION TOTAL AT ISSUE
-  // A stream issues only after its previous request has written back, so its
-  // latest writeback is at the latest in the cycle before the issue and sits
-  // in the served writeback register.
+  // A stream's writeback comes with its done pulse in cycle d and is in the
+  // counters from d + 2. mrc_arb grants the stream's next request in d + 1 at
+  // the earliest and issues it a cycle later, so the total needs no bypass.
   logic [STREAM_W-1:0] issue_stream;
   logic [INDEX_W-1:0] issue_index;
   logic issue_in_range;
-  logic issue_wb_hit;
 
   assign issue_stream = arb_blk_issue.req.stream;
   assign issue_index = INDEX_W'(issue_stream);
   assign issue_in_range = 32'(issue_stream) < NUM_STREAMS;
-  assign issue_wb_hit = served_wb_valid_q && served_wb_q.stream == issue_stream;
 
   always_ff @(posedge clk) begin
     if (arb_blk_issue_valid) begin
-      ledger_blk_alloc_total <= (issue_in_range ? stream_alloc_total[issue_index] : '0) +
-          (issue_wb_hit ? FBITS_W'(served_wb_q.alloc) : '0);
+      ledger_blk_alloc_total <= issue_in_range ? stream_alloc_total[issue_index] : '0;
     end
   end
 

@@ -367,6 +367,16 @@ module mrc_arb_checker
       blk_arb_done_valid && done_known |-> in_blk_q[done_index])
   else $error("mrc_arb_checker: done for stream %0d with nothing in mrc_blk", blk_arb_done_stream);
 
+  // The ledger reads a stream's allocation total at issue without a bypass,
+  // and a writeback of cycle d is in the total from d + 2, with the writeback
+  // and done of a request valid together.
+  a_issue_after_writeback :
+  assert property (@(posedge clk) disable iff (!armed)
+      arb_blk_issue_valid && issue_known |->
+          !($past(blk_arb_done_valid && done_known) && $past(done_index) == issue_index))
+  else $error("mrc_arb_checker: stream %0d issued in the cycle after its writeback",
+              arb_blk_issue.req.stream);
+
   // The fixed latency of mrc_blk is what sizes the credits and the stream
   // scoreboard, so a violation is reported here as well.
   logic [BLK_LATENCY-1:0] issue_delay_q;
