@@ -109,7 +109,9 @@ credit and a free ledger entry (``ledger_arb_free_valid[p]``,
 ``ledger_arb_free_tag[p]``, taken with ``arb_ledger_take[p]``), and its stream
 has no request in ``mrc_blk``. Gated requests obey the same conditions.
 ``mrc_arb`` issues at most one request every ``ISSUE_INTERVAL`` cycles, round
-robin over issuable ports (``arb_blk_issue_valid``, ``arb_blk_issue``).
+robin over issuable ports (``arb_blk_issue_valid``, ``arb_blk_issue``). The
+entry is taken at the grant, and the request leaves the issue register one
+cycle later.
 
 Each port of ``mrc_arb`` counts the requests it accepts, gated ones included,
 in a 9-bit counter from reset. Bits 8 to 5 of a request's number are its age
@@ -123,9 +125,10 @@ With each take ``mrc_arb`` passes the head request's stream, its age group and
 a stale bit (``arb_ledger_take_entry[p]``, ``mrc_take_t``). The stale bit is
 set when the generation captured at acceptance differs from the one in effect
 in the take cycle, that is when the stream was flushed after the request was
-accepted. This compare cannot alias. An ungated request keeps its stream busy,
-so the stream stays FLUSHING, and cannot be flushed again, until the request
-has been issued. A gated request is made stale by its writeback anyway.
+accepted. This compare cannot alias. An ungated request keeps its stream busy
+from the cycle after its acceptance until its done, so the stream stays
+FLUSHING, and cannot be flushed again, until the request's entry has been
+taken. A gated request is made stale by its writeback anyway.
 
 ``mrc_blk`` is a fixed pipeline. In the issue cycle ``mrc_ledger`` latches the
 stream's allocation total, which it presents as ``ledger_blk_alloc_total`` in

@@ -132,7 +132,7 @@ module mrc_alloc
   logic alloc_fit_job_done_valid_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_gcfg.min_frame_cycles, regs_gcfg.fb_timeout, regs_gcfg.mad_max,
+  assign unused_inputs = ^{regs_gcfg.guard_cycles, regs_gcfg.fb_timeout, regs_gcfg.mad_max,
                            regs_gcfg.vod_max, regs_gcfg.p0_max, regs_gcfg.block_cap,
                            regs_gcfg.fallback_qp, regs_gcfg.def_model, job_q.gen,
                            stream_word.valid};

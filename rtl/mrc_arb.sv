@@ -460,8 +460,8 @@ module mrc_arb
 
     // An entry taken after a flush of its request's stream took effect is
     // stale from the take. The generation compare is exact here, because an
-    // ungated request keeps its stream busy and so in FLUSHING until it is
-    // issued, and a gated one is made stale by its writeback anyway.
+    // ungated request keeps its stream busy and so in FLUSHING until this take,
+    // and a gated one is made stale by its writeback anyway.
     assign arb_ledger_take_entry[port].stream = head_entry[port].req.stream;
     assign arb_ledger_take_entry[port].group = head_entry[port].group;
     assign arb_ledger_take_entry[port].stale = head_entry[port].gen != regs_stream_gen[head_index];

@@ -83,7 +83,7 @@ module mrc_fit
 
   // The timestamp and most global fields are kept on the ports for later use.
   logic unused_inputs;
-  assign unused_inputs = ^{regs_timestamp, regs_gcfg.min_frame_cycles, regs_gcfg.fb_timeout,
+  assign unused_inputs = ^{regs_timestamp, regs_gcfg.guard_cycles, regs_gcfg.fb_timeout,
                            regs_gcfg.mad_max, regs_gcfg.vod_max, regs_gcfg.p0_max,
                            regs_gcfg.block_cap, regs_gcfg.fallback_qp, regs_gcfg.initqp_thresh,
                            regs_gcfg.initqp_qp, ledger_fit_slot.timed_out, ledger_fit_slot.frame,

@@ -24,7 +24,8 @@ module mrc_fit_queue
 
   // The queue holds one stream mask per frame-end transfer or stream start.
   // Every entry carries at least one pending job and a stream has at most one,
-  // so NUM_STREAMS entries are enough and one register-file macro is plenty.
+  // so at most NUM_STREAMS entries are in use. The depth is that of the
+  // register-file macro.
   localparam int unsigned QUEUE_DEPTH = 128;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_FILL_W = QUEUE_PTR_W + 1;

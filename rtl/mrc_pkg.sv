@@ -169,7 +169,7 @@ package mrc_pkg;
   } mrc_model_t;
 
   typedef struct packed {
-    logic [CYCLES_W-1:0] min_frame_cycles;
+    logic [CYCLES_W-1:0] guard_cycles;
     logic [CYCLES_W-1:0] fb_timeout;
     logic [MAD_W-1:0] mad_max;
     logic [VOD_W-1:0] vod_max;

@@ -327,7 +327,7 @@ module mrc_regs
       .clk                             (clk),
       .rst_n                           (rst_n),
       .regs_ctl_now                    (timestamp_q[CYCLES_W-1:0]),
-      .regs_ctl_guard_cycles           (regs_gcfg.min_frame_cycles),
+      .regs_ctl_guard_cycles           (regs_gcfg.guard_cycles),
       .regs_ctl_guard_cycles_next      (guard_cycles_next),
       .regs_ctl_ctrl_write_valid       (ctrl_write),
       .regs_ctl_ctrl_write_stream      (STREAM_W'(access_q.stream)),

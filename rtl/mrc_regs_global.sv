@@ -115,7 +115,7 @@ module mrc_regs_global
       CYCLES_W'(GUARD_W'(byte_merge(32'(guard_q), wdata_q, wstrb_q))) : CYCLES_W'(guard_q);
 
   always_comb begin
-    regs_gcfg.min_frame_cycles = CYCLES_W'(guard_q);
+    regs_gcfg.guard_cycles = CYCLES_W'(guard_q);
     regs_gcfg.fb_timeout = CYCLES_W'(fb_timeout_q);
     regs_gcfg.mad_max = mad_max_q;
     regs_gcfg.vod_max = vod_max_q;
