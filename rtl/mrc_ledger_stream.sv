@@ -191,16 +191,15 @@ module mrc_ledger_stream
   // BUFFER LEVEL
   // Feedback of the cycle before a frame end lands with it, and is added
   // before the drain. The fullness is signed and saturates when feedback is
-  // added, and the buffer size and rate are unsigned.
+  // added, but the overflow compare takes the exact sum. The buffer size and
+  // rate are unsigned.
   assign level_sum = $signed({{(BUFFER_W - FBITS_W) {fullness_q[FBITS_W-1]}}, fullness_q}) +
       $signed(BUFFER_W'(fb_bits));
   assign level_fed = (level_sum > FULLNESS_MAX) ? FBITS_W'(FULLNESS_MAX) : FBITS_W'(level_sum);
   assign level_drained = $signed({{(BUFFER_W - FBITS_W) {level_fed[FBITS_W-1]}}, level_fed}) -
       $signed(BUFFER_W'(bits_per_frame_q));
 
-  assign overflow = fb_any && !setup_valid &&
-      $signed({{(BUFFER_W - FBITS_W) {level_fed[FBITS_W-1]}}, level_fed}) >
-      $signed(BUFFER_W'(buf_size_q));
+  assign overflow = fb_any && !setup_valid && level_sum > $signed(BUFFER_W'(buf_size_q));
   assign underflow = fe_valid && !setup_valid && level_drained < 0;
   assign timeout = timeout_fire && !setup_valid;
 
