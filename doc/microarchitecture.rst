@@ -109,7 +109,9 @@ credit and a free ledger entry (``ledger_arb_free_valid[p]``,
 ``ledger_arb_free_tag[p]``, taken with ``arb_ledger_take[p]``), and its stream
 has no request in ``mrc_blk``. Gated requests obey the same conditions.
 ``mrc_arb`` issues at most one request every ``ISSUE_INTERVAL`` cycles, round
-robin over issuable ports (``arb_blk_issue_valid``, ``arb_blk_issue``).
+robin over issuable ports (``arb_blk_issue_valid``, ``arb_blk_issue``). The
+entry is taken at the grant, and the request leaves the issue register one
+cycle later.
 
 Each port of ``mrc_arb`` counts the requests it accepts, gated ones included,
 in a 9-bit counter from reset. Bits 8 to 5 of a request's number are its age
@@ -123,9 +125,10 @@ With each take ``mrc_arb`` passes the head request's stream, its age group and
 a stale bit (``arb_ledger_take_entry[p]``, ``mrc_take_t``). The stale bit is
 set when the generation captured at acceptance differs from the one in effect
 in the take cycle, that is when the stream was flushed after the request was
-accepted. This compare cannot alias. An ungated request keeps its stream busy,
-so the stream stays FLUSHING, and cannot be flushed again, until the request
-has been issued. A gated request is made stale by its writeback anyway.
+accepted. This compare cannot alias. An ungated request keeps its stream busy
+from the cycle after its acceptance until its done, so the stream stays
+FLUSHING, and cannot be flushed again, until the request's entry has been
+taken. A gated request is made stale by its writeback anyway.
 
 ``mrc_blk`` is a fixed pipeline. In the issue cycle ``mrc_ledger`` latches the
 stream's allocation total, which it presents as ``ledger_blk_alloc_total`` in
@@ -136,8 +139,12 @@ than its last stage. Exactly ``BLK_LATENCY`` cycles after issue it presents
 the response (``blk_arb_rsp_valid``, ``blk_arb_rsp``), the ledger entry
 (``blk_ledger_wb_valid``, ``blk_ledger_wb``) and the end of the stream's
 occupancy (``blk_arb_done_valid``, ``blk_arb_done_stream``). The ledger
-applies the writeback at the end of that cycle, so a request of the same
-stream issued in the next cycle sees it.
+registers the writeback at the end of that cycle d and adds it to the stream's
+counters at the end of cycle d + 1. ``mrc_arb`` clears the stream's busy bit
+with the done pulse, grants its next request in cycle d + 1 at the earliest
+and issues it from its issue register one cycle after the grant, so the
+stream's next request is issued in cycle d + 2 or later and sees the
+writeback.
 
 Feedback and frame-end path
 ---------------------------
@@ -256,6 +263,11 @@ job to ``mrc_alloc`` (``fit_alloc_job_valid``, ``fit_alloc_job``,
 ``alloc_fit_job_ready``). ``fit_regs_job_busy[s]`` is high from the job's
 queueing until ``mrc_alloc`` finishes it (``alloc_fit_job_done_valid``,
 ``alloc_fit_job_done_stream``) or the job is dropped.
+
+A job is queued in the cycle after its frame end or start was taken and
+carries the stream's generation of the cycle it was taken in, which the fit
+keeps as a one-cycle delayed copy of ``regs_stream_gen``. A flush taken in the
+same cycle as a frame end therefore makes that frame end's job stale.
 
 A job whose generation is no longer the stream's is dropped when it reaches
 the head of the queue, or at once if it is already polling for its frame, so a
