@@ -34,7 +34,7 @@ module mrc_alloc_qp
   localparam int unsigned SCALED_W = 28;
   localparam int unsigned OFFSET_W = 11;  // qp_last - 64
   localparam int unsigned OFFSET_PRODUCT_W = OFFSET_W + 14;
-  localparam int unsigned MSB_W = 6;
+  localparam int unsigned MSB_W = LOG2_MSB_W;
   localparam int unsigned BLOCK_TARGET_W = TARGET_W + 5;  // 16 * T, padded to an even width
   localparam int unsigned EXCESS_W = BLOCK_TARGET_W + 1;
   localparam int unsigned LOG2_ONE = 1 << LOG2_FRAC;
@@ -77,21 +77,6 @@ module mrc_alloc_qp
 
   sens_state_e sens_state_q;
   qp_state_e   qp_state_q;
-
-  // The 8 bits below the highest set bit
-  function automatic logic [7:0] mantissa(input logic [EXCESS_W-1:0] value,
-                                          input logic [MSB_W-1:0] msb);
-    mantissa = 8'((value << (MSB_W'(EXCESS_W - 1) - msb)) >> (EXCESS_W - 9));
-  endfunction
-
-  function automatic logic [MSB_W-1:0] leading_one(input logic [EXCESS_W-1:0] value);
-    leading_one = '0;
-    for (int i = 0; i < EXCESS_W; i++) begin
-      if (value[i]) begin
-        leading_one = MSB_W'(i);
-      end
-    end
-  endfunction
 
   // LOG2 TABLE
   // The sensitivity and the inversion never need it in the same cycle.
@@ -237,7 +222,7 @@ module mrc_alloc_qp
       end
       SENS_MSB: begin
         numerator_zero_q <= (numerator_q == '0);
-        numerator_msb_q  <= leading_one(EXCESS_W'(numerator_q));
+        numerator_msb_q  <= msb_index(LOG2_SCAN_W'(numerator_q));
       end
       SENS_LOG: begin
         numerator_log_q <= log_result;
@@ -347,7 +332,7 @@ module mrc_alloc_qp
         excess_q    <= EXCESS_W'({1'b0, block_quotient} - EXCESS_W'(level_word.model.xi2));
       end
       QP_MSB: begin
-        excess_msb_q <= leading_one(excess_q);
+        excess_msb_q <= msb_index(LOG2_SCAN_W'(excess_q));
       end
       QP_LOG: begin
         excess_log_q <= log_result;
@@ -369,9 +354,9 @@ module mrc_alloc_qp
 
   always_ff @(posedge clk) begin
     if (sens_state_q == SENS_ALIGN) begin
-      log_index_q <= mantissa(EXCESS_W'(numerator_q), numerator_msb_q);
+      log_index_q <= log2_index(LOG2_SCAN_W'(numerator_q), numerator_msb_q);
     end else if (qp_state_q == QP_ALIGN) begin
-      log_index_q <= mantissa(excess_q, excess_msb_q);
+      log_index_q <= log2_index(LOG2_SCAN_W'(excess_q), excess_msb_q);
     end
   end
 

@@ -15,8 +15,8 @@ package mrc_blk_pkg;
   localparam int unsigned DEN_W = SUMC_W + BLOCK_W + 1;
   localparam int unsigned HALF_SUMC_W = SUMC_W / 2;
   localparam int unsigned REST_PROD_W = HALF_SUMC_W + BLOCK_W;
-  localparam int unsigned SCAN_W = 56;  // leading-one scans, wide enough for the share divisor
-  localparam int unsigned MSB_W = $clog2(SCAN_W);
+  localparam int unsigned SCAN_W = LOG2_SCAN_W;  // leading-one scans and normalized operands
+  localparam int unsigned MSB_W = LOG2_MSB_W;
   localparam int unsigned SHIFT_W = 7;
   localparam int unsigned EXP_W = 5;  // log2 integer part of NM and X
   localparam int unsigned LOG_IDX_W = EXP_W + LOG2_FRAC;
@@ -83,24 +83,10 @@ package mrc_blk_pkg;
   } blk_share_e;
 
   // HELPERS
-  function automatic logic [MSB_W-1:0] msb_index(input logic [SCAN_W-1:0] value);
-    msb_index = '0;
-    for (int unsigned bit_index = 0; bit_index < SCAN_W; bit_index++) begin
-      if (value[bit_index]) begin
-        msb_index = MSB_W'(bit_index);
-      end
-    end
-  endfunction
-
   // Shifts the highest set bit onto bit 15, dropping the bits shifted out.
   function automatic logic [MANT_W-1:0] norm16(input logic [SCAN_W-1:0] value,
                                                input logic [MSB_W-1:0] msb);
     norm16 = MANT_W'({value, (MANT_W - 1)'(0)} >> msb);
-  endfunction
-
-  // The eight bits below the highest set bit, the LOG2_TAB index.
-  function automatic logic [7:0] log2_index(input logic [31:0] value, input logic [EXP_W-1:0] msb);
-    log2_index = 8'({value, 8'd0} >> msb);
   endfunction
 
   function automatic logic signed [LIMIT_W-1:0] smax(input logic signed [LIMIT_W-1:0] a,

@@ -219,7 +219,7 @@ module mrc_blk_ratio
   logic [LOG2_FRAC-1:0] nm_log_frac_s8;
 
   mrc_log2_rom u_log2_nm_rom (
-      .index(log2_index(32'(nm_s8), nm_msb_s8)),
+      .index(log2_index(SCAN_W'(nm_s8), MSB_W'(nm_msb_s8))),
       .value(nm_log_frac_s8)
   );
 

@@ -134,7 +134,7 @@ module mrc_blk_target
   logic [LOG2_FRAC-1:0] x_log_frac_s17;
 
   mrc_log2_rom u_log2_x_rom (
-      .index(log2_index(32'(x_s17[X_W-2:0]), x_msb_s17)),
+      .index(log2_index(SCAN_W'(x_s17[X_W-2:0]), MSB_W'(x_msb_s17))),
       .value(x_log_frac_s17)
   );
 

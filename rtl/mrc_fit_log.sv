@@ -42,21 +42,6 @@ module mrc_fit_log
   localparam logic signed [LOG2_W-1:0] LOG2_HIGH = {1'b0, {(LOG2_W - 1) {1'b1}}};
   localparam int unsigned STAGES = 6;
 
-  function automatic logic [MSB_W-1:0] leading_one(input logic [SCAN_W-1:0] value);
-    leading_one = '0;
-    for (int i = 0; i < SCAN_W; i++) begin
-      if (value[i]) begin
-        leading_one = MSB_W'(i);
-      end
-    end
-  endfunction
-
-  // The 8 bits below the highest set bit
-  function automatic logic [7:0] mantissa(input logic [SCAN_W-1:0] value,
-                                          input logic [MSB_W-1:0] msb);
-    mantissa = 8'({value, 8'd0} >> msb);
-  endfunction
-
   // LOG2 TABLE
   // The offset runs after the fit, so it never meets the xi1 lookup.
   logic [STAGES-1:0] stage_q;  // stage_q[k] is high in offset stage k + 1
@@ -167,12 +152,12 @@ module mrc_fit_log
       z_q      <= offset_fitted ? z_fitted_q : z_kept_q;
     end
     if (stage_q[0]) begin
-      excess_msb_q      <= leading_one(SCAN_W'(excess_q));
-      z_msb_q           <= leading_one(SCAN_W'(z_q));
+      excess_msb_q <= MSB_W'(msb_index(LOG2_SCAN_W'(excess_q[SCAN_W-1:0])));
+      z_msb_q      <= MSB_W'(msb_index(LOG2_SCAN_W'(z_q)));
     end
     if (stage_q[1]) begin
-      excess_index_q <= mantissa(SCAN_W'(excess_q), excess_msb_q);
-      z_index_q      <= mantissa(SCAN_W'(z_q), z_msb_q);
+      excess_index_q <= log2_index(LOG2_SCAN_W'(excess_q[SCAN_W-1:0]), LOG2_MSB_W'(excess_msb_q));
+      z_index_q      <= log2_index(LOG2_SCAN_W'(z_q), LOG2_MSB_W'(z_msb_q));
     end
     if (stage_q[2]) begin
       excess_log_q <= {excess_msb_q, log_fraction};

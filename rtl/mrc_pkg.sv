@@ -360,6 +360,26 @@ package mrc_pkg;
     logic [FBITS_W-1:0]  buf_size;
   } mrc_ledger_update_t;
 
+  // LOG2 OF AN UNSIGNED INTEGER
+  // Every unit scans at the widest width and casts its operands and results to its own.
+  localparam int unsigned LOG2_SCAN_W = 56;  // the block share divisor needs 55 bits
+  localparam int unsigned LOG2_MSB_W = $clog2(LOG2_SCAN_W);
+
+  function automatic logic [LOG2_MSB_W-1:0] msb_index(input logic [LOG2_SCAN_W-1:0] value);
+    msb_index = '0;
+    for (int unsigned bit_index = 0; bit_index < LOG2_SCAN_W; bit_index++) begin
+      if (value[bit_index]) begin
+        msb_index = LOG2_MSB_W'(bit_index);
+      end
+    end
+  endfunction
+
+  // The eight bits below the highest set bit, the index of mrc_log2_rom.
+  function automatic logic [7:0] log2_index(input logic [LOG2_SCAN_W-1:0] value,
+                                            input logic [LOG2_MSB_W-1:0] msb);
+    log2_index = 8'({value, 8'd0} >> msb);
+  endfunction
+
   // TEMPORAL LEVEL OF A CODING-ORDER POSITION
   // Position 0 is the HGOP's key frame, the rest follow the dyadic coding order.
   function automatic logic [LEVEL_W-1:0] level_of_position(input logic [GOP_LOG2_W-1:0] gop_log2,
