@@ -5,8 +5,14 @@ module mrc_ledger_formal
     parameter int unsigned NUM_PORTS         = 2,
     parameter int unsigned NUM_STREAMS       = 4,
     parameter int unsigned LEDGER_DEPTH      = 4,
+    parameter int unsigned AGE_GROUP_LSB     = 1,            // groups of two requests
+    parameter int unsigned LIFE_GROUPS       = 2,
+    parameter int unsigned WAIT_LIMIT        = 2,            // accepted requests not yet taken
+    parameter int unsigned FRAME_REQUESTS    = 138240,       // served requests per frame
+    parameter bit          DRIVE_AGES        = 1'b1,         // age groups begin, so entries die
     parameter bit          CHECK_ENTRIES     = 1'b1,         // pool and shadow assertions
     parameter bit          CHECK_BALANCE     = 1'b1,         // a_inflight_balance
+    parameter bit          CHECK_SLOTS       = 1'b0,         // slot counts, age and stale flags
     parameter bit          CHECK_INVARIANTS  = 1'b1          // invariants for induction
 ) (
     input logic clk,
@@ -24,6 +30,7 @@ module mrc_ledger_formal
     input logic [ STREAM_W-1:0]               regs_ledger_dbg_stream,
 
     // Choices of the environment
+    input logic            [  NUM_PORTS-1:0] accept_valid,
     input logic                              take_valid,
     input logic            [     PORT_W-1:0] take_port,
     input logic            [   STREAM_W-1:0] take_stream,
@@ -47,6 +54,8 @@ module mrc_ledger_formal
   localparam int unsigned ENTRY_W = $clog2(LEDGER_DEPTH);
   localparam int unsigned HOLD_W = $clog2(ISSUE_INTERVAL);
   localparam int unsigned SETTLE_CYCLES = 3;  // writeback to the earliest frame end after its response
+  localparam int unsigned NUMBER_W = AGE_GROUP_LSB + AGE_GROUP_W;  // request number, modulo
+  localparam int unsigned MEMBER_W = BLOCK_W + 2;
 
   typedef struct packed {
     logic [TAG_REUSE_W-1:0] reuse;
@@ -56,6 +65,8 @@ module mrc_ledger_formal
     logic [FRAME_W-1:0] frame;
     logic [BLOCK_W-1:0] block;
     logic [ALLOC_W-1:0] alloc;
+    logic [AGE_GROUP_W-1:0] group;
+    logic stale;
   } record_t;
 
   typedef struct packed {
@@ -115,10 +126,14 @@ module mrc_ledger_formal
     regs_gcfg.fb_timeout = fb_timeout_q;
   end
 
+  logic [NUM_PORTS-1:0] age_valid;
+  logic [NUM_PORTS-1:0][AGE_GROUP_W-1:0] age_group;
+
   mrc_ledger #(
-      .NUM_PORTS   (NUM_PORTS),
-      .NUM_STREAMS (NUM_STREAMS),
-      .LEDGER_DEPTH(LEDGER_DEPTH)
+      .NUM_PORTS       (NUM_PORTS),
+      .NUM_STREAMS     (NUM_STREAMS),
+      .LEDGER_DEPTH    (LEDGER_DEPTH),
+      .ENTRY_AGE_GROUPS(LIFE_GROUPS)
   ) u_ledger (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -138,8 +153,8 @@ module mrc_ledger_formal
       .ledger_arb_free_tag     (ledger_arb_free_tag),
       .arb_ledger_take         (arb_ledger_take),
       .arb_ledger_take_entry   (arb_ledger_take_entry),
-      .arb_ledger_age_valid    ('0),
-      .arb_ledger_age_group    ('0),
+      .arb_ledger_age_valid    (age_valid),
+      .arb_ledger_age_group    (age_group),
       .arb_blk_issue_valid     (arb_blk_issue_valid),
       .arb_blk_issue           (arb_blk_issue),
       .ledger_blk_alloc_total  (ledger_blk_alloc_total),
@@ -294,20 +309,65 @@ module mrc_ledger_formal
   record_t wb_record;
   logic [ENTRY_W-1:0] take_entry;
 
+  // AGE GROUPS
+  // Each port numbers the requests it accepts, gated ones included, and
+  // starts an age group at every 2^AGE_GROUP_LSB of them. Takes follow the
+  // order of acceptance, at most WAIT_LIMIT behind it, as the request FIFO
+  // of the arbiter keeps them.
+  logic [NUM_PORTS-1:0][NUMBER_W-1:0] accepted_q;
+  logic [NUM_PORTS-1:0][NUMBER_W-1:0] taken_q;
+  logic [NUM_PORTS-1:0][AGE_GROUP_W-1:0] current_group_q;  // last group begun
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_age
+    assign age_valid[port] = DRIVE_AGES && accept_valid[port] &&
+        (accepted_q[port] & NUMBER_W'((1 << AGE_GROUP_LSB) - 1)) == '0;
+    assign age_group[port] = AGE_GROUP_W'(accepted_q[port] >> AGE_GROUP_LSB);
+
+    a_env_accept :
+    assume property (@(posedge clk) !accept_valid[port] ||
+        32'(NUMBER_W'(accepted_q[port] - taken_q[port])) < WAIT_LIMIT);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        accepted_q[port]      <= '0;
+        taken_q[port]         <= '0;
+        current_group_q[port] <= '1;
+      end else begin
+        if (accept_valid[port]) begin
+          accepted_q[port] <= accepted_q[port] + 1'b1;
+        end
+        if (age_valid[port]) begin
+          current_group_q[port] <= age_group[port];
+        end
+        if (take_valid && take_port == PORT_W'(port)) begin
+          taken_q[port] <= taken_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A take is stale when its generation is not the stream's, which the
+  // arbiter compares at the take. Served takes carry the stream's own.
+  logic [GEN_W-1:0] take_record_gen;
+
   assign take_entry = ENTRY_W'(ledger_arb_free_tag[take_port].index);
+  assign take_record_gen = take_served ? stream_gen_q[take_index] : take_gen;
   assign take_record = '{
           reuse: ledger_arb_free_tag[take_port].reuse,
           stream: take_stream,
           served: take_served,
-          gen: take_served ? stream_gen_q[take_index] : take_gen,
+          gen: take_record_gen,
           frame: take_served ? stream_frame_q[take_index] : take_frame,
           block: take_block,
-          alloc: take_served ? take_alloc : '0
+          alloc: take_served ? take_alloc : '0,
+          group: AGE_GROUP_W'(taken_q[take_port] >> AGE_GROUP_LSB),
+          stale: take_record_gen != stream_gen_q[take_index]
       };
 
   a_env_take_port :
   assume property (@(posedge clk) !take_valid || (32'(take_port) < NUM_PORTS &&
-      ledger_arb_free_valid[take_port] && hold_q == '0));
+      ledger_arb_free_valid[take_port] && hold_q == '0 &&
+      taken_q[take_port] != accepted_q[take_port]));
 
   a_env_take_served :
   assume property (@(posedge clk) !take_valid || !take_served || (take_known &&
@@ -319,11 +379,13 @@ module mrc_ledger_formal
       pending_q[wb_port][wb_entry] &&
       !(issue_q.valid && issue_q.port == wb_port && issue_q.entry == wb_entry)));
 
-  // No age group begins, so entries never die here. A served take comes from
-  // an active stream and so is never stale at the take.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_take
     assign arb_ledger_take[port] = take_valid && take_port == PORT_W'(port);
-    assign arb_ledger_take_entry[port] = '{stream: take_stream, group: '0, stale: 1'b0};
+    assign arb_ledger_take_entry[port] = '{
+        stream: take_stream,
+        group: take_record.group,
+        stale: take_record.stale
+    };
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -399,6 +461,22 @@ module mrc_ledger_formal
   logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] slot_timed_out;  // its frame's slot shows the timeout now
   logic [NUM_PORTS-1:0] retire_expected;
   logic [NUM_PORTS-1:0][ENTRY_W-1:0] retire_entry;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_stale_q;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0][1:0] shadow_fe_count_q;  // frame ends since the take, saturating
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_live_next;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_flushed_q;  // stream flushed since the take
+  logic [NUM_STREAMS-1:0] flush_q1;  // flush of an active stream one and two cycles ago
+  logic [NUM_STREAMS-1:0] flush_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q1 <= '0;
+      flush_q2 <= '0;
+    end else begin
+      flush_q1 <= flush & active_q;
+      flush_q2 <= flush_q1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,6 +516,9 @@ module mrc_ledger_formal
       logic entry_fill;
       logic entry_retire;
       logic entry_setup;
+      logic entry_die;
+      logic entry_flush;
+      logic entry_fe;
       record_t entry_record;
 
       assign entry_record = record_table_q[port][entry];
@@ -445,6 +526,14 @@ module mrc_ledger_formal
       assign entry_fill = wb_valid && wb_port == PORT_W'(port) && wb_entry == ENTRY_W'(entry);
       assign entry_retire = retire_expected[port] && retire_entry[port] == ENTRY_W'(entry);
       assign entry_setup = setup_valid && setup_cfg.stream == entry_record.stream;
+      assign entry_die = age_valid[port] &&
+          entry_record.group == age_group[port] - AGE_GROUP_W'(LIFE_GROUPS);
+      assign entry_flush = 32'(entry_record.stream) < NUM_STREAMS &&
+          flush_q2[INDEX_W'(entry_record.stream)];
+      assign entry_fe = 32'(entry_record.stream) < NUM_STREAMS &&
+          stream_fe[INDEX_W'(entry_record.stream)];
+      assign shadow_live_next[port][entry] = entry_take ||
+          (shadow_live_q[port][entry] && !entry_retire && !entry_die);
       assign slot_timed_out[port][entry] = 32'(entry_record.stream) < NUM_STREAMS &&
           u_ledger.slot_valid[INDEX_W'(entry_record.stream)][entry_record.frame[0]] &&
           u_ledger.slot_frame[INDEX_W'(entry_record.stream)][entry_record.frame[0]] ==
@@ -465,7 +554,7 @@ module mrc_ledger_formal
           shadow_current_q[port][entry] <= 1'b0;
           shadow_expired_q[port][entry] <= 1'b0;
         end else begin
-          if (entry_retire) begin
+          if (entry_retire || entry_die) begin
             shadow_live_q[port][entry] <= 1'b0;
           end
           if (entry_fill) begin
@@ -479,10 +568,35 @@ module mrc_ledger_formal
           end
         end
       end
+
+      // An entry turns stale when the pools take its stream's flush, two
+      // cycles after the flush, or with a gated writeback.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          shadow_stale_q[port][entry]    <= 1'b0;
+          shadow_flushed_q[port][entry]  <= 1'b0;
+          shadow_fe_count_q[port][entry] <= '0;
+        end else if (entry_take) begin
+          shadow_stale_q[port][entry]    <= take_record.stale;
+          shadow_flushed_q[port][entry]  <= take_record.stale;
+          shadow_fe_count_q[port][entry] <= '0;
+        end else begin
+          if (32'(entry_record.stream) < NUM_STREAMS && flush_q1[INDEX_W'(entry_record.stream)]) begin
+            shadow_flushed_q[port][entry] <= 1'b1;
+          end
+          if (entry_flush || (entry_fill && !entry_record.served)) begin
+            shadow_stale_q[port][entry] <= 1'b1;
+          end
+          if (entry_fe && shadow_fe_count_q[port][entry] != 2'd3) begin
+            shadow_fe_count_q[port][entry] <= shadow_fe_count_q[port][entry] + 1'b1;
+          end
+        end
+      end
     end
 
     // ENTRY PROPERTIES
     logic [LEDGER_DEPTH-1:0] design_live;
+    logic [LEDGER_DEPTH-1:0] shadow_free;
     logic [ENTRY_W-1:0] offer_entry;
     logic offer_in_range;
     logic free_any_q1;
@@ -490,6 +604,7 @@ module mrc_ledger_formal
     logic take_q1;
 
     assign design_live = u_ledger.g_port[port].u_pool.entry_live_q;
+    assign shadow_free = ~shadow_live_q[port] & ~pending_q[port];
     assign offer_entry = ENTRY_W'(ledger_arb_free_tag[port].index);
     assign offer_in_range = 32'(ledger_arb_free_tag[port].index) < LEDGER_DEPTH;
 
@@ -499,7 +614,7 @@ module mrc_ledger_formal
         free_any_q2 <= 1'b0;
         take_q1     <= 1'b0;
       end else begin
-        free_any_q1 <= !(&shadow_live_q[port]) && !arb_ledger_take[port];
+        free_any_q1 <= shadow_free != '0 && !arb_ledger_take[port];
         free_any_q2 <= free_any_q1 && !arb_ledger_take[port];
         take_q1     <= arb_ledger_take[port];
       end
@@ -508,7 +623,7 @@ module mrc_ledger_formal
     if (CHECK_ENTRIES) begin : g_check
       a_offer_free :
       assert property (@(posedge clk) !ledger_arb_free_valid[port] ||
-        (offer_in_range && !shadow_live_q[port][offer_entry]));
+        (offer_in_range && shadow_free[offer_entry]));
 
       a_reuse_advances :
       assert property (@(posedge clk) !ledger_arb_free_valid[port] ||
@@ -530,12 +645,19 @@ module mrc_ledger_formal
     // The pool's flags, feedback stages and RAM rows agree with the shadow.
     // These make the entry properties provable by induction.
     logic [LEDGER_DEPTH-1:0] ram_ok;
+    logic [LEDGER_DEPTH-1:0] held_ok;
     logic fb_stages_ok;
 
     for (genvar entry = 0; entry < LEDGER_DEPTH; entry++) begin : g_ram
       record_t record;
 
       assign record = record_table_q[port][entry];
+      // A live or owed entry keeps the age group, stream and stale flag of
+      // its take, the stale flag turned on since as the shadow says.
+      assign held_ok[entry] = !(shadow_live_q[port][entry] || pending_q[port][entry]) ||
+          (u_ledger.g_port[port].u_pool.entry_age_q[entry] == record.group &&
+           u_ledger.g_port[port].u_pool.entry_stream_q[entry] == record.stream &&
+           u_ledger.g_port[port].u_pool.entry_stale_q[entry] == shadow_stale_q[port][entry]);
       assign ram_ok[entry] = !shadow_filled_q[port][entry] ||
           u_ledger.g_port[port].u_pool.u_pool_ram.g_row[0].g_column[0].u_macro.row_q[entry] ==
           {record.stream, record.frame, record.block, record.alloc};
@@ -583,7 +705,7 @@ module mrc_ledger_formal
       a_pool_flags :
       assert property (@(posedge clk)
         (u_ledger.g_port[port].u_pool.entry_owed_q == pending_q[port] &&
-         u_ledger.g_port[port].u_pool.entry_reuse_q == shadow_reuse_q[port]));
+         u_ledger.g_port[port].u_pool.entry_reuse_q == shadow_reuse_q[port] && &held_ok));
 
       a_pool_ram :
       assert property (@(posedge clk) &ram_ok);
@@ -591,11 +713,18 @@ module mrc_ledger_formal
       a_pool_pick :
       assert property (@(posedge clk)
         take_q1 == u_ledger.g_port[port].u_pool.take_q &&
-        (!free_any_q1 || (!take_q1 && !(&shadow_live_q[port]) &&
+        (!free_any_q1 || (!take_q1 && shadow_free != '0 &&
                           u_ledger.g_port[port].u_pool.group_any_q[0])) &&
         (!u_ledger.g_port[port].u_pool.group_any_q[0] ||
          (32'(u_ledger.g_port[port].u_pool.group_offset_q[0]) < LEDGER_DEPTH &&
-          (take_q1 || !shadow_live_q[port][ENTRY_W'(u_ledger.g_port[port].u_pool.group_offset_q[0])]))));
+          (take_q1 || shadow_free[ENTRY_W'(u_ledger.g_port[port].u_pool.group_offset_q[0])]))) &&
+        // an entry whose writeback has just landed is neither picked nor offered yet
+        (!u_ledger.g_port[port].u_pool.wb_valid_q ||
+         (!(u_ledger.g_port[port].u_pool.group_any_q[0] &&
+            32'(u_ledger.g_port[port].u_pool.group_offset_q[0]) ==
+            32'(u_ledger.g_port[port].u_pool.wb_index_q)) &&
+          !(ledger_arb_free_valid[port] &&
+            ledger_arb_free_tag[port].index == u_ledger.g_port[port].u_pool.wb_index_q))));
 
       a_pool_feedback :
       assert property (@(posedge clk) fb_stages_ok);
@@ -615,8 +744,9 @@ module mrc_ledger_formal
     stream_pending = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
-        if (pending_q[port][entry] != (shadow_live_q[port][entry] &&
-                                       !shadow_filled_q[port][entry])) begin
+        if ((pending_q[port][entry] && shadow_filled_q[port][entry]) ||
+            (shadow_live_q[port][entry] && !shadow_filled_q[port][entry] &&
+             !pending_q[port][entry])) begin
           pending_ok = 1'b0;
         end
         if (pending_q[port][entry] && 32'(record_table_q[port][entry].stream) < NUM_STREAMS) begin
@@ -631,9 +761,106 @@ module mrc_ledger_formal
     end
   end
 
+  // The ledger sees a flush in the cycle after the stream's generation
+  // advances, and its pools one cycle later.
+  logic flush_seen_ok;
+
+  always_comb begin
+    flush_seen_ok = (flush_q1 & (flush_q1 - 1'b1)) == '0 && (flush_q2 & (flush_q2 - 1'b1)) == '0 &&
+        u_ledger.flush_valid_q[1] == (flush_q2 != '0) &&
+        (flush_q2 == '0 || (32'(u_ledger.flush_stream_q[1]) < NUM_STREAMS &&
+                            flush_q2[INDEX_W'(u_ledger.flush_stream_q[1])]));
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (u_ledger.gen_q[stream] != stream_gen_q[stream] - GEN_W'(flush_q1[stream]) ||
+          flush_age_q[stream] == '0 || flush_q1[stream] != (flush_age_q[stream] == CYCLES_W'(1)) ||
+          flush_q2[stream] != (flush_age_q[stream] == CYCLES_W'(2)) ||
+          (active_q[stream] && flush_age_q[stream] < CYCLES_W'(4))) begin
+        flush_seen_ok = 1'b0;
+      end
+    end
+  end
+
   if (CHECK_ENTRIES && CHECK_INVARIANTS) begin : g_pending_check
     a_pending_entries :
     assert property (@(posedge clk) pending_ok);
+
+    a_flush_seen :
+    assert property (@(posedge clk) flush_seen_ok);
+  end
+
+  // GENERATIONS
+  // A flush takes effect in the cycle its stream's generation advances.
+  // Feedback accepted in that cycle or later never counts for an entry taken
+  // before it, and an entry of a flushed stream is stale from the cycle after
+  // the pools take the flush.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_generation
+    logic [ENTRY_W-1:0] fb_entry;
+    logic fb_flushed;  // the named entry's stream was flushed by the acceptance cycle
+    logic fb_flushed_q1;
+    logic fb_flushed_q2;
+    logic [ENTRY_W-1:0] entry_q1;
+    logic [ENTRY_W-1:0] entry_q2;
+    logic [LEDGER_DEPTH-1:0] fresh_flushed;
+    logic flushed_ok;
+
+    assign fb_entry = ENTRY_W'(ec_mrc_fb[port].tag.index);
+    assign fb_flushed = shadow_flushed_q[port][fb_entry] ||
+        (32'(record_table_q[port][fb_entry].stream) < NUM_STREAMS &&
+         flush_q1[INDEX_W'(record_table_q[port][fb_entry].stream)]);
+    assign entry_q1 = ENTRY_W'(fb_q1[port].tag.index);
+    assign entry_q2 = ENTRY_W'(fb_q2[port].tag.index);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fb_flushed_q1 <= 1'b0;
+        fb_flushed_q2 <= 1'b0;
+      end else begin
+        fb_flushed_q1 <= fb_flushed;
+        fb_flushed_q2 <= fb_flushed_q1;
+      end
+    end
+
+    always_comb begin
+      flushed_ok = 1'b1;
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        automatic record_t record = record_table_q[port][entry];
+        automatic logic pool_flush = 32'(record.stream) < NUM_STREAMS &&
+            flush_q2[INDEX_W'(record.stream)];
+        fresh_flushed[entry] = (shadow_live_q[port][entry] || pending_q[port][entry]) &&
+            shadow_flushed_q[port][entry] && !pool_flush &&
+            !u_ledger.g_port[port].u_pool.entry_stale_q[entry];
+        if ((shadow_live_q[port][entry] || pending_q[port][entry]) && shadow_flushed_q[port][entry] &&
+            !shadow_stale_q[port][entry] && !pool_flush) begin
+          flushed_ok = 1'b0;
+        end
+      end
+      // feedback on its way names a written entry of its take
+      if (fb_valid_q1[port] && fb_flushed_q1 && fb_written_q1[port] &&
+          32'(fb_q1[port].tag.index) < LEDGER_DEPTH && shadow_live_q[port][entry_q1] &&
+          shadow_filled_q[port][entry_q1] && !shadow_stale_q[port][entry_q1] &&
+          !(32'(record_table_q[port][entry_q1].stream) < NUM_STREAMS &&
+            flush_q2[INDEX_W'(record_table_q[port][entry_q1].stream)])) begin
+        flushed_ok = 1'b0;
+      end
+      if (fb_valid_q2[port] && fb_flushed_q2 && fb_written_q2[port] &&
+          32'(fb_q2[port].tag.index) < LEDGER_DEPTH && shadow_live_q[port][entry_q2] &&
+          shadow_filled_q[port][entry_q2] && !shadow_stale_q[port][entry_q2]) begin
+        flushed_ok = 1'b0;
+      end
+    end
+
+    if (CHECK_ENTRIES) begin : g_check
+      a_flushed_stream_stale :
+      assert property (@(posedge clk) fresh_flushed == '0);
+
+      a_counted_generation :
+      assert property (@(posedge clk) !u_ledger.count_s2[port] || !fb_flushed_q2);
+    end
+
+    if (CHECK_ENTRIES && CHECK_INVARIANTS) begin : g_invariant
+      a_flushed_shadow :
+      assert property (@(posedge clk) flushed_ok);
+    end
   end
 
   // STREAM BALANCE
@@ -936,11 +1163,9 @@ module mrc_ledger_formal
 
   // A stream is set up again only once none of its served entries is live,
   // and a frame end never opens a frame number that a live served entry of
-  // the stream still carries. Only the balance needs these assumptions. In
-  // the RTL the stale flags (interface specification, section "Flush") and
-  // the entry age (section "Entry age") should cover both cases, but this
-  // harness drives no ages, so an entry here lives until its feedback comes
-  // and the assumptions stay.
+  // the stream still carries. Only the balance tasks take these. Entry age
+  // cannot replace the second, because an entry on an idle port never dies,
+  // and the slot tasks use the feedback lag instead.
   logic [NUM_STREAMS-1:0] frame_unused;  // no live served entry carries the current frame
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_no_alias
@@ -1029,8 +1254,7 @@ module mrc_ledger_formal
   always_comb begin
     fe_register_ok = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (pool_wb_valid[port] && (!shadow_live_q[port][pool_wb_entry[port]] ||
-          !shadow_filled_q[port][pool_wb_entry[port]] ||
+      if (pool_wb_valid[port] && (!shadow_filled_q[port][pool_wb_entry[port]] ||
           (record_table_q[port][pool_wb_entry[port]].served &&
            !(u_ledger.served_wb_valid_q && u_ledger.served_wb_q.port == PORT_W'(port))))) begin
         fe_register_ok = 1'b0;
@@ -1147,6 +1371,388 @@ module mrc_ledger_formal
     assert property (@(posedge clk) copies_ok);
 
     a_pending_current :
+    assert property (@(posedge clk) pending_current);
+  end
+
+  // SLOT COUNTS
+  // Every served writeback adds its block and allocation to the slot of its
+  // frame, and every counted feedback takes away the allocation of a
+  // counted writeback of the same slot. A member is an entry of the watched
+  // stream whose writeback the slot holds and whose feedback can still count.
+  // A member that dies or retires without counting leaves its block in the
+  // slot as lost, until the slot is cleared. So a slot that has not timed
+  // out owes exactly its members and its lost blocks, and owes no
+  // allocation when it owes no block.
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] member_q;
+  logic [1:0][MEMBER_W-1:0] lost_blocks_q;
+  logic [1:0][FBITS_W-1:0] lost_alloc_q;
+  logic [1:0][MEMBER_W-1:0] frame_takes_q;  // served takes of the watched stream by slot
+  logic setup_seen_q;
+  logic [1:0] slot_clear;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] member_join;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] member_counted;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] member_any;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] entry_mine;
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] entry_recent;  // frame is one of the slots' or being replaced
+  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] entry_landing;  // served writeback in the ledger's register
+  logic [1:0][MEMBER_W-1:0] lost_blocks_next;
+  logic [1:0][FBITS_W-1:0] lost_alloc_next;
+  logic [1:0][MEMBER_W-1:0] member_blocks;
+  logic [1:0][FBITS_W-1:0] member_alloc;
+  logic [1:0][MEMBER_W-1:0] on_way_blocks;
+  logic [1:0] counted_hit;
+  logic watch_fe_apply;
+  logic watch_reopen;  // slot a frame end of the watched stream reopens now
+
+  assign watch_fe_apply = u_ledger.fe_apply[watch_stream_q];
+  assign watch_reopen = !u_ledger.stream_current[watch_stream_q];
+  assign counted_hit = u_ledger.fb_slot_hit_s3[watch_stream_q];
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_clear
+    assign slot_clear[slot] = stream_setup[watch_stream_q] ||
+        (watch_fe_apply && watch_reopen == slot[0]);
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_member
+    for (genvar entry = 0; entry < LEDGER_DEPTH; entry++) begin : g_entry
+      record_t record;
+
+      assign record = record_table_q[port][entry];
+      assign entry_mine[port][entry] = record.served && record.stream == STREAM_W'(watch_stream_q);
+      assign entry_recent[port][entry] = shadow_fe_count_q[port][entry] < 2'd2 ||
+          (shadow_fe_count_q[port][entry] == 2'd2 && watch_fe_apply &&
+           watch_reopen == record.frame[0]);
+      assign entry_landing[port][entry] = pool_wb_valid[port] &&
+          pool_wb_entry[port] == ENTRY_W'(entry) && record.served;
+      assign member_join[port][entry] = u_ledger.served_wb_valid_q &&
+          u_ledger.served_wb_q.stream == STREAM_W'(watch_stream_q) &&
+          u_ledger.served_wb_q.port == PORT_W'(port) && pool_wb_entry[port] == ENTRY_W'(entry);
+      assign member_counted[port][entry] = u_ledger.count_s2[port] &&
+          u_ledger.match_fb_s2[port].stream == STREAM_W'(watch_stream_q) &&
+          u_ledger.g_port[port].u_pool.index_s2 == TAG_INDEX_W'(entry);
+      assign member_any[port][entry] = member_q[port][entry] || member_join[port][entry];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          member_q[port][entry] <= 1'b0;
+        end else begin
+          member_q[port][entry] <= member_any[port][entry] && !slot_clear[record.frame[0]] &&
+              !member_counted[port][entry] && shadow_live_next[port][entry];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    member_blocks = '0;
+    member_alloc  = '0;
+    on_way_blocks = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      lost_blocks_next[slot] = lost_blocks_q[slot];
+      lost_alloc_next[slot]  = lost_alloc_q[slot];
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        automatic record_t record = record_table_q[port][entry];
+        if (member_q[port][entry]) begin
+          member_blocks[record.frame[0]] += MEMBER_W'(1);
+          member_alloc[record.frame[0]] += FBITS_W'(record.alloc);
+        end
+        if (pending_q[port][entry] && entry_mine[port][entry]) begin
+          on_way_blocks[record.frame[0]] += MEMBER_W'(1);
+        end
+        if (member_any[port][entry] && !member_counted[port][entry] &&
+            !shadow_live_next[port][entry]) begin
+          lost_blocks_next[record.frame[0]] += MEMBER_W'(1);
+          lost_alloc_next[record.frame[0]] += FBITS_W'(record.alloc);
+        end
+      end
+    end
+    if (u_ledger.served_wb_valid_q && u_ledger.served_wb_q.stream == STREAM_W'(watch_stream_q)) begin
+      on_way_blocks[u_ledger.served_wb_q.slot] += MEMBER_W'(1);
+    end
+  end
+
+  // A frame has at most FRAME_REQUESTS served requests, which keeps a slot's
+  // block count from wrapping.
+  a_env_frame_requests :
+  assume property (@(posedge clk) !(stream_take[watch_stream_q] && take_served) ||
+      32'(frame_takes_q[stream_frame_q[watch_stream_q][0]]) < FRAME_REQUESTS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_blocks_q <= '0;
+      lost_alloc_q  <= '0;
+      frame_takes_q <= '0;
+      setup_seen_q  <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        lost_blocks_q[slot] <= slot_clear[slot] ? '0 : lost_blocks_next[slot];
+        lost_alloc_q[slot]  <= slot_clear[slot] ? '0 : lost_alloc_next[slot];
+      end
+      if (stream_setup[watch_stream_q]) begin
+        frame_takes_q <= '0;
+        setup_seen_q  <= 1'b1;
+      end else begin
+        if (stream_fe[watch_stream_q]) begin
+          frame_takes_q[!stream_frame_q[watch_stream_q][0]] <= '0;
+        end
+        if (stream_take[watch_stream_q] && take_served) begin
+          frame_takes_q[stream_frame_q[watch_stream_q][0]] <=
+              frame_takes_q[stream_frame_q[watch_stream_q][0]] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Feedback of a block comes before the second frame end of its stream
+  // after the take. The interface specification gives every feedback within
+  // 12,288 cycles of its response, and frame ends are further apart than
+  // that, so this only leaves out feedback beyond the specified lag. Without
+  // it a lost feedback could come back after 2^FRAME_W frame ends and count
+  // for the new frame of the same number.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lag
+    logic [ENTRY_W-1:0] entry;
+    logic in_range;
+
+    assign entry = ENTRY_W'(ec_mrc_fb[port].tag.index);
+    assign in_range = 32'(ec_mrc_fb[port].tag.index) < LEDGER_DEPTH;
+
+    if (CHECK_SLOTS) begin : g_assume
+      a_env_feedback_lag :
+      assume property (@(posedge clk) !(ec_mrc_fb_valid[port] && in_range &&
+          shadow_live_q[port][entry] && shadow_reuse_q[port][entry] == ec_mrc_fb[port].tag.reuse) ||
+          shadow_fe_count_q[port][entry] < 2'd2);
+    end
+  end
+
+  // SLOT INVARIANTS
+  logic members_ok;
+  logic entries_fresh_ok;
+  logic feedback_lag_ok;
+  logic slot_totals_ok;
+  logic watch_slots_ok;
+  logic landing_ok;
+
+  always_comb begin
+    members_ok = 1'b1;
+    entries_fresh_ok = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        automatic record_t record = record_table_q[port][entry];
+        automatic logic held = shadow_live_q[port][entry] || pending_q[port][entry];
+        // a member is a written, live entry of the watched stream in its slot
+        if (member_q[port][entry] && (!shadow_live_q[port][entry] ||
+            !shadow_filled_q[port][entry] || !entry_mine[port][entry] ||
+            entry_landing[port][entry] || !entry_recent[port][entry] ||
+            stream_frame_q[watch_stream_q] - record.frame != FRAME_W'(shadow_fe_count_q[port][entry]) ||
+            !u_ledger.slot_valid[watch_stream_q][record.frame[0]] ||
+            u_ledger.slot_frame[watch_stream_q][record.frame[0]] != record.frame)) begin
+          members_ok = 1'b0;
+        end
+        // and every such entry that can still count is a member
+        if (shadow_live_q[port][entry] && shadow_filled_q[port][entry] &&
+            !shadow_stale_q[port][entry] && entry_mine[port][entry] &&
+            !entry_landing[port][entry] && entry_recent[port][entry] && !member_q[port][entry]) begin
+          members_ok = 1'b0;
+        end
+        // a written gated entry is stale
+        if (held && shadow_filled_q[port][entry] && !record.served &&
+            !shadow_stale_q[port][entry]) begin
+          entries_fresh_ok = 1'b0;
+        end
+        // an entry of the watched stream that is not stale belongs to the
+        // stream's present activation, and its frame is behind the stream's
+        // by its count of frame ends
+        if (held && entry_mine[port][entry] && !shadow_stale_q[port][entry] &&
+            (!setup_seen_q ||
+             !(active_q[watch_stream_q] && record.gen == stream_gen_q[watch_stream_q]) &&
+              !(flush_age_q[watch_stream_q] != '0 && flush_age_q[watch_stream_q] <= CYCLES_W'(2)) ||
+             (shadow_fe_count_q[port][entry] != 2'd3 &&
+              stream_frame_q[watch_stream_q] - record.frame !=
+              FRAME_W'(shadow_fe_count_q[port][entry])) ||
+             (shadow_fe_count_q[port][entry] != '0 && !fe_seen_q[watch_stream_q]))) begin
+          entries_fresh_ok = 1'b0;
+        end
+        if (held && entry_mine[port][entry] && (!setup_seen_q ||
+            (pending_q[port][entry] && shadow_fe_count_q[port][entry] != '0))) begin
+          entries_fresh_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Feedback on its way to the match names an entry that is still recent
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lag_stage
+    logic [ENTRY_W-1:0] entry_q1;
+    logic [ENTRY_W-1:0] entry_q2;
+    logic named_q1;
+    logic named_q2;
+    logic stage_ok;
+
+    assign entry_q1 = ENTRY_W'(fb_q1[port].tag.index);
+    assign entry_q2 = ENTRY_W'(fb_q2[port].tag.index);
+    assign named_q1 = fb_valid_q1[port] && 32'(fb_q1[port].tag.index) < LEDGER_DEPTH &&
+        shadow_live_q[port][entry_q1] && shadow_reuse_q[port][entry_q1] == fb_q1[port].tag.reuse &&
+        entry_mine[port][entry_q1] && !shadow_stale_q[port][entry_q1];
+    assign named_q2 = fb_valid_q2[port] && 32'(fb_q2[port].tag.index) < LEDGER_DEPTH &&
+        shadow_live_q[port][entry_q2] && shadow_reuse_q[port][entry_q2] == fb_q2[port].tag.reuse &&
+        entry_mine[port][entry_q2] && !shadow_stale_q[port][entry_q2];
+    assign stage_ok =
+        (!named_q1 || shadow_fe_count_q[port][entry_q1] < 2'd2 ||
+         (shadow_fe_count_q[port][entry_q1] == 2'd2 && fe_age_q[watch_stream_q] == CYCLES_W'(1))) &&
+        (!named_q2 || shadow_fe_count_q[port][entry_q2] < 2'd2 ||
+         (shadow_fe_count_q[port][entry_q2] == 2'd2 && fe_age_q[watch_stream_q] != '0 &&
+          fe_age_q[watch_stream_q] <= CYCLES_W'(2)));
+
+    if (CHECK_SLOTS && CHECK_INVARIANTS) begin : g_check
+      a_feedback_recent :
+      assert property (@(posedge clk) stage_ok);
+    end
+  end
+
+  // The watched stream's current slot holds its frame, and a frame end in
+  // the ledger's register was taken in the cycle before. A served writeback
+  // in the ledger's register is the one of the cycle before, of a request of
+  // the stream's present frame.
+  always_comb begin
+    watch_slots_ok = watch_fe_apply == (fe_seen_q[watch_stream_q] &&
+        fe_age_q[watch_stream_q] == CYCLES_W'(1)) &&
+        (!active_q[watch_stream_q] || setup_seen_q) &&
+        (!fe_seen_q[watch_stream_q] || fe_age_q[watch_stream_q] != '0) &&
+        (!watch_fe_apply || (!in_blk_q[watch_stream_q] && settle_q[watch_stream_q] == '0)) &&
+        (!setup_seen_q ||
+         (u_ledger.slot_valid[watch_stream_q][!watch_reopen] &&
+          (watch_fe_apply ?
+           (!watch_reopen != stream_frame_q[watch_stream_q][0] &&
+            u_ledger.slot_frame[watch_stream_q][!watch_reopen] == stream_frame_q[watch_stream_q] - 1'b1) :
+           (!watch_reopen == stream_frame_q[watch_stream_q][0] &&
+            u_ledger.slot_frame[watch_stream_q][!watch_reopen] == stream_frame_q[watch_stream_q])) &&
+          // the other slot holds the frame before, or none before the first frame end
+          (watch_fe_apply ?
+           (!u_ledger.slot_valid[watch_stream_q][watch_reopen] ||
+            u_ledger.slot_frame[watch_stream_q][watch_reopen] == stream_frame_q[watch_stream_q] - 2'd2) :
+           (fe_seen_q[watch_stream_q] ?
+            (u_ledger.slot_valid[watch_stream_q][watch_reopen] &&
+             u_ledger.slot_frame[watch_stream_q][watch_reopen] == stream_frame_q[watch_stream_q] - 1'b1) :
+            (!u_ledger.slot_valid[watch_stream_q][watch_reopen] &&
+             stream_frame_q[watch_stream_q] == '0)))));
+    landing_ok = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (pool_wb_valid[port] && (!shadow_filled_q[port][pool_wb_entry[port]] ||
+          (record_table_q[port][pool_wb_entry[port]].served !=
+           (u_ledger.served_wb_valid_q && u_ledger.served_wb_q.port == PORT_W'(port))))) begin
+        landing_ok = 1'b0;
+      end
+    end
+    if (u_ledger.served_wb_valid_q) begin
+      automatic logic [PORT_W-1:0] port = u_ledger.served_wb_q.port;
+      automatic record_t record = record_table_q[port][pool_wb_entry[port]];
+      if (32'(port) >= NUM_PORTS || !pool_wb_valid[port] || !record.served ||
+          record.stream != u_ledger.served_wb_q.stream || record.alloc != u_ledger.served_wb_q.alloc ||
+          record.frame[0] != u_ledger.served_wb_q.slot) begin
+        landing_ok = 1'b0;
+      end
+      if (record.stream == STREAM_W'(watch_stream_q) &&
+          (settle_q[watch_stream_q] != 2'(SETTLE_CYCLES) ||
+           record.frame != stream_frame_q[watch_stream_q] || !setup_seen_q ||
+           shadow_fe_count_q[port][pool_wb_entry[port]] != '0 || watch_fe_apply)) begin
+        landing_ok = 1'b0;
+      end
+    end
+  end
+
+  // The slot totals against the members, lost blocks and the counted
+  // feedback in the ledger's register
+  always_comb begin
+    slot_totals_ok = counted_hit != 2'b11;
+    for (int slot = 0; slot < 2; slot++) begin
+      automatic logic [MEMBER_W-1:0] owed_blocks = member_blocks[slot] + lost_blocks_q[slot] +
+          MEMBER_W'(counted_hit[slot]);
+      if (!u_ledger.slot_timed_out[watch_stream_q][slot] &&
+          (u_ledger.slot_outstanding[watch_stream_q][slot] != BLOCK_W'(owed_blocks) ||
+           u_ledger.slot_out_alloc[watch_stream_q][slot] != member_alloc[slot] + lost_alloc_q[slot] +
+           (counted_hit[slot] ? FBITS_W'(u_ledger.fb_alloc_s3[watch_stream_q]) : '0))) begin
+        slot_totals_ok = 1'b0;
+      end
+      if (!(watch_fe_apply && watch_reopen == slot[0]) &&
+          32'(member_blocks[slot]) + 32'(lost_blocks_q[slot]) + 32'(counted_hit[slot]) +
+          32'(on_way_blocks[slot]) > 32'(frame_takes_q[slot])) begin
+        slot_totals_ok = 1'b0;
+      end
+      if (32'(frame_takes_q[slot]) > FRAME_REQUESTS) begin
+        slot_totals_ok = 1'b0;
+      end
+    end
+  end
+
+  // AGE
+  // The group of every live entry has begun no more than LIFE_GROUPS - 1
+  // groups ago.
+  logic age_ok;
+
+  always_comb begin
+    age_ok = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (32'(NUMBER_W'(accepted_q[port] - taken_q[port])) > WAIT_LIMIT ||
+          current_group_q[port] != AGE_GROUP_W'((accepted_q[port] - 1'b1) >> AGE_GROUP_LSB)) begin
+        age_ok = 1'b0;
+      end
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        if (shadow_live_q[port][entry] && 32'(AGE_GROUP_W'(current_group_q[port] -
+            record_table_q[port][entry].group)) >= LIFE_GROUPS) begin
+          age_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_life
+    logic within_life;
+
+    always_comb begin
+      within_life = 1'b1;
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        if (u_ledger.g_port[port].u_pool.entry_live_q[entry] &&
+            32'(AGE_GROUP_W'(current_group_q[port] -
+                u_ledger.g_port[port].u_pool.entry_age_q[entry])) >= LIFE_GROUPS) begin
+          within_life = 1'b0;
+        end
+      end
+    end
+
+    if (CHECK_ENTRIES) begin : g_check
+      a_entry_within_life :
+      assert property (@(posedge clk) within_life);
+    end
+  end
+
+  if (CHECK_ENTRIES && CHECK_INVARIANTS) begin : g_age_invariant
+    a_age_groups :
+    assert property (@(posedge clk) age_ok);
+  end
+
+  if (CHECK_SLOTS) begin : g_slot_check
+    a_slot_owes_members :
+    assert property (@(posedge clk) slot_totals_ok);
+  end
+
+  if (CHECK_SLOTS && CHECK_INVARIANTS) begin : g_member_invariant
+    a_members :
+    assert property (@(posedge clk) members_ok);
+  end
+
+  if (CHECK_SLOTS && CHECK_INVARIANTS) begin : g_slot_invariant
+    a_entries_fresh :
+    assert property (@(posedge clk) entries_fresh_ok);
+
+    a_watch_slots :
+    assert property (@(posedge clk) watch_slots_ok);
+
+    a_landing :
+    assert property (@(posedge clk) landing_ok);
+
+    a_pending_frame :
     assert property (@(posedge clk) pending_current);
   end
 
