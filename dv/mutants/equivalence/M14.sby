@@ -5,6 +5,7 @@
 [options]
 mode prove
 depth 2
+timeout 1800
 
 [engines]
 smtbmc yices
