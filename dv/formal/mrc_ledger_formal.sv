@@ -1680,7 +1680,8 @@ module mrc_ledger_formal
           32'(on_way_blocks[slot]) > 32'(frame_takes_q[slot])) begin
         slot_totals_ok = 1'b0;
       end
-      if (32'(frame_takes_q[slot]) > FRAME_REQUESTS) begin
+      if (32'(frame_takes_q[slot]) > FRAME_REQUESTS ||
+          (lost_blocks_q[slot] == '0 && lost_alloc_q[slot] != '0)) begin
         slot_totals_ok = 1'b0;
       end
     end
