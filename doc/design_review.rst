@@ -255,3 +255,162 @@ version, and the specification now carries the fixes.
      - low
      - reworded, the age named once as ``ENTRY_AGE``
      - none needed
+
+Port order, guard, flush and buffer review
+------------------------------------------
+
+Four rules were added to the specification after a review of the RTL: the
+round-robin order of the ports as seen at their responses, which guard value
+a wait takes, a frame end meeting a flush in one cycle, and a signed,
+saturating buffer fullness. A reviewer with no part in them broke them with
+the cases below before the RTL changed, and the text was then settled. The
+first row came from running the round-robin check on the design afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - a frame end and a flush of one stream in one cycle: the job took the
+       generation after the flush, waited for a frame that never closes, and
+       stopped the job queue of every stream
+     - high
+     - the job belongs to the generation of its frame end's cycle (Frame
+       end), and the RTL takes it from a copy of the previous cycle's
+       generations
+     - ``frame_end_flush``, the fit checker's ``a_drop_is_stale``
+   * - round robin as "exactly one answer between two of a port": a
+       correct arbiter breaks it when a port's sample is four cycles late or
+       its turn has just passed
+     - high
+     - "at most once", counted from the cycle the port's oldest unserved
+       request is eligible
+     - ``port_turns``
+   * - round robin counted in answers: the ports already waiting answer up to
+       six requests that were inside the block pipeline before a joining port
+       became eligible
+     - high
+     - the rule counts services, and a request served in cycle s is answered
+       in s + 24 without backpressure, so the order shows at the ports
+     - ``port_turns``
+   * - "distinct streams", "begins to wait" and gated requests left
+       undefined, so a port holding two requests of one stream broke the rule
+     - medium
+     - eligibility waits for the answer to the last earlier request of the
+       stream on any port, and a gated request counts under the stream it
+       names
+     - ``port_turns``
+   * - BUF_OVERFLOW against the saturated or the exact sum
+     - medium
+     - the exact sum is compared with BUF_SIZE, then the fullness saturates
+     - ``buffer_limits``
+   * - BITS_PER_FRAME signedness and the width of the drain unstated
+     - medium
+     - BITS_PER_FRAME is unsigned and the drain is formed exactly, then
+       clamped to zero
+     - ``buffer_limits``
+   * - the frame-end condition still read as the current GUARD_CYCLES
+     - medium
+     - the condition is written as t >= t0 + g0, with g0 the spacing its
+       frame end began
+     - ``guard_writes``
+   * - FB_TIMEOUT is a wait too, and a value of 0 was undecided
+     - medium
+     - the value in force at the frame end applies, and 0 times the frame out
+       in its frame end's cycle
+     - ``timeout_edges`` (0, 1 and 2)
+   * - below the refit bound, when STARTING and FLUSHING end depends on other
+       streams' jobs
+     - medium
+     - the specification leaves those cycles open below 30,000, and the tests
+       check only waits at or above it
+     - ``guard_writes``
+   * - a restart from FLUSHING read the guard one cycle early, missing a
+       write that takes effect in the entering cycle
+     - low
+     - the RTL takes the value that includes the write of the deciding cycle
+     - ``guard_writes``
+   * - the meeting row overstated that the frame end is taken and the stream
+       disabled
+     - low
+     - the frame end is decided on the state before the write, and every
+       effect but the job stands
+     - ``frame_end_flush``
+   * - the range of I and the width of PF unstated
+     - low
+     - I is unsigned below 2^32 and PF a 34-bit signed value
+     - ``buffer_limits``
+   * - a negative BUF_INIT allowed without its effect
+     - low
+     - kept as written, the first taken frame end clamps it to zero and sets
+       BUF_UNDERFLOW
+     - ``buffer_limits``
+
+RTL review
+----------
+
+A reviewer read every file of ``rtl/`` against the specification and the
+unit contracts, but for ``mrc_fit_sigma_pass`` (not read) and the second
+halves of ``mrc_fit_zpass`` and ``mrc_fit_predict`` (skimmed). These are the
+findings and what was done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - finding
+     - severity
+     - action
+     - covered by
+   * - the frame end and flush meeting above locked up the block
+     - high
+     - fixed in ``mrc_fit_queue``
+     - ``frame_end_flush``
+   * - GUARD_CYCLES written while a stream waits changed the wait against
+       the specification and the model
+     - medium
+     - specified as the value in force when the wait begins, which the RTL
+       did but for the restart from FLUSHING, now fixed, and the model follows
+     - ``guard_writes``
+   * - the fullness wrapped past 2^31 - 1 and the buffer registers had no
+       stated signedness
+     - medium
+     - specified, the RTL saturates and declares the registers signed, and
+       the model follows
+     - ``buffer_limits``
+   * - a fit from a sigma of 0 with SD = 0 was dropped, while the
+       specification stores it
+     - low
+     - the zero test applies only to the ratio branch
+     - ``flat_fit``, a directed case of the fit testbench
+   * - paths between units are timed only against the port delays of each
+       unit's layout, and the top level is not laid out
+     - medium
+     - not changed, listed in the README's known issues
+     - none
+   * - the synchronized reset in the frame-end fire term, and the ready
+       outputs gated by it
+     - low
+     - the fire term no longer carries the reset. The ready gate stays,
+       because a flop cannot be high in the first cycle after release
+       without taking the first synchronizer stage, and the specification
+       now states it (Ports)
+     - ``reset_registers``, ``make gates`` (``reset_x``)
+   * - a bypass adder of the allocation total at issue could never be used
+     - low
+     - removed, and the arbiter checker asserts that no stream issues in the
+       cycle after its writeback (``a_issue_after_writeback``)
+     - every top-level test through the checker
+   * - the fit's unused inputs and status fields, and the ``gen`` fields of
+       the writeback and block records, which nothing reads
+     - low
+     - left, the fields are kept on the ports as the specification lists
+       them
+     - none
+   * - a misleading name (``min_frame_cycles``) and two comments
+     - low
+     - renamed to ``guard_cycles`` and the comments corrected
+     - none needed

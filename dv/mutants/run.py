@@ -27,8 +27,11 @@ UNIT_SEED = 1
 SOURCE_FOLDERS = ("rtl", "dv", "sw")
 
 # Results that pass the run. A survivor passes only with a waiver or a proof
-# recorded in the result column of the table.
+# recorded in the result column of the table. A row whose result begins with
+# "open" is a known survivor, listed with its reason like a known-issue test:
+# it is reported on every run and does not fail the target.
 ACCEPTED_SURVIVOR_NOTES = ("waived", "equivalent")
+KNOWN_OPEN_NOTE = "open"
 
 
 class RowError(Exception):
@@ -330,25 +333,32 @@ def main():
     # REPORT
     summary = {}
     report = []
+    open_rows = []
     for row, outcome, detail, seconds in results:
         test = row["added_test"] or row["test"]
         note = row["result"]
-        accepted = outcome == "killed" or (
+        known_open = outcome == "survived" and note.startswith(KNOWN_OPEN_NOTE)
+        accepted = outcome == "killed" or known_open or (
             outcome == "survived" and note.startswith(ACCEPTED_SURVIVOR_NOTES))
         summary[outcome] = summary.get(outcome, 0) + 1
-        verdict = "PASS" if accepted else "FAIL"
+        verdict = "KNOWN" if known_open else "PASS" if accepted else "FAIL"
+        if outcome == "killed" and note.startswith(KNOWN_OPEN_NOTE):
+            detail = "known open row is killed, record it in the table: " + detail
+        if known_open:
+            open_rows.append(row["id"])
         if not accepted:
             failed += 1
         line = (f"{verdict:5} {row['id']} {row['class']:7} {row['file']}:{row['line']} "
                 f"{row['operator']:12} {test:20} {outcome:9} {seconds:6.1f} s  {detail[:90]}")
         if outcome == "survived" and accepted:
-            line += f"  ({note})"
+            line += f"  ({note[:120]})"
         print(line)
         report.append("\t".join([row["id"], outcome, test, f"{seconds:.1f}", detail]))
     (ROOT / args.work / "results.tsv").write_text(
         "id\toutcome\ttest\tseconds\tdetail\n" + "\n".join(report) + "\n")
     counts = ", ".join(f"{count} {name}" for name, count in sorted(summary.items()))
-    print(f"mutants: {len(results)} rows: {counts}; {failed} not accepted")
+    known = f", known open: {' '.join(open_rows)}" if open_rows else ""
+    print(f"mutants: {len(results)} rows: {counts}; {failed} not accepted{known}")
     return 1 if failed else 0
 
 
