@@ -407,8 +407,8 @@ findings and what was done.
    * - the fit's unused inputs and status fields, and the ``gen`` fields of
        the writeback and block records, which nothing reads
      - low
-     - left, the fields are kept on the ports as the specification lists
-       them
+     - left as they are, since they cost a few flops and lie on no timed
+       path, so a later change can take them out
      - none
    * - a misleading name (``min_frame_cycles``) and two comments
      - low
