@@ -84,8 +84,10 @@ static uint32_t reading_resolution_class(uint32_t res_class) {
   return res_class > 2 ? 2 : res_class;
 }
 
-// The 32-bit watermarks are two's complement in the record.
+// The fullness, BUF_INIT and the watermarks are two's complement words.
 static int64_t reading_signed_word(uint32_t word) { return (int64_t)(int32_t)word; }
+
+#define FULLNESS_MAX ((1LL << 31) - 1)
 
 // A committed configuration is checked like a started one.
 typedef struct {
@@ -185,7 +187,7 @@ typedef struct {
   int config_unknown;
   uint64_t frame;
   int fe_taken;
-  long long last_fe;
+  long long last_fe, fe_allowed;  // the next frame end is taken from fe_allowed on
   frame_record records[RECORD_SLOTS];
   level_state levels[NUM_LEVELS];
   budget_state budget;
@@ -661,6 +663,12 @@ static long long entry_death(long long port_number) {
   return ((port_number >> AGE_GROUP_SHIFT) + ENTRY_AGE_GROUPS) << AGE_GROUP_SHIFT;
 }
 
+// Each wait takes the GUARD_CYCLES value in force in its first cycle, and 0
+// counts as 1.
+static long long guard_wait(void) {
+  return model.regs.guard_cycles == 0 ? 1 : (long long)model.regs.guard_cycles;
+}
+
 // STREAM STATES
 static void start_stream(stream_state* s, long long cycle) {
   int index = (int)(s - model.streams);
@@ -675,12 +683,13 @@ static void start_stream(stream_state* s, long long cycle) {
 
   s->state = STATE_STARTING;
   s->state_since = cycle;
-  s->next_change = cycle + regs->guard_cycles;
+  s->next_change = cycle + guard_wait();
   s->frame = 0;
   s->fe_taken = 0;
   s->last_fe = NO_CYCLE;
+  s->fe_allowed = NO_CYCLE;
 
-  s->fullness = s->cfg.buf_init;
+  s->fullness = reading_signed_word(s->cfg.buf_init);
   s->inflight = 0;
   s->ledger_bits_per_frame = s->cfg.bits_per_frame;
   s->ledger_buf_size = s->cfg.buf_size;
@@ -705,15 +714,16 @@ static void start_stream(stream_state* s, long long cycle) {
   prepare_record(s, 0, cycle);
   prepare_record(s, 1, cycle);
 
-  trace(s, cycle, "STARTING port %u N %u G %u bpf %u init %u", s->cfg.port, s->cfg.blocks,
-        1u << s->cfg.gop_log2, s->cfg.bits_per_frame, s->cfg.buf_init);
+  trace(s, cycle, "STARTING port %u N %u G %u bpf %u init %lld guard %lld", s->cfg.port,
+        s->cfg.blocks, 1u << s->cfg.gop_log2, s->cfg.bits_per_frame, (long long)s->fullness,
+        s->next_change - cycle);
   refresh(s, cycle);
 }
 
 static void enter_flush(stream_state* s, long long cycle) {
   s->state = STATE_FLUSHING;
   s->state_since = cycle;
-  s->next_change = cycle + model.regs.guard_cycles;
+  s->next_change = cycle + guard_wait();
   s->generation++;
   memset(s->frames, 0, sizeof(s->frames));
   s->inflight = 0;
@@ -771,7 +781,7 @@ static void count_feedback(stream_state* s, ledger_frame* lf, const request_entr
   lf->outstanding_alloc -= entry->alloc;
   lf->outstanding--;
   s->inflight -= entry->alloc;
-  s->fullness += bits;
+  s->fullness = min64(s->fullness + bits, FULLNESS_MAX);
   trace(s, cycle, "feedback frame %llu block %d bits %u alloc %lld fullness %lld",
         (unsigned long long)lf->frame, entry->block, bits, (long long)entry->alloc,
         (long long)s->fullness);
@@ -871,7 +881,7 @@ static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long c
 
 static int frame_end_taken(const stream_state* s, long long cycle) {
   if (s->state != STATE_ACTIVE) return 0;
-  if (s->fe_taken && s->last_fe > cycle - (long long)model.regs.guard_cycles) return 0;
+  if (s->fe_taken && cycle < s->fe_allowed) return 0;
   return 1;
 }
 
@@ -897,7 +907,7 @@ static void take_frame_end(stream_state* s, long long cycle) {
 
   if (s->commit_pending && s->commit_clear_known && s->frame == s->commit_clear_frame) {
     s->commit_pending = 0;
-    s->commit_unknown_until = cycle + model.regs.guard_cycles;
+    s->commit_unknown_until = cycle + guard_wait();
     trace(s, cycle, "commit retires with job %llu", (unsigned long long)s->frame);
   }
 
@@ -905,7 +915,7 @@ static void take_frame_end(stream_state* s, long long cycle) {
   closing->end_cycle = cycle;
   closing->timeout_cycle = cycle + model.regs.fb_timeout;
   s->job_frame_word = 0x80000000u | (uint32_t)(closing->frame & 0xFFFF);
-  s->job_pending_until = cycle + model.regs.guard_cycles;
+  s->job_pending_until = cycle + guard_wait();
   s->job_frame_uncertain = 0;
   trace(s, cycle, "frame end %llu taken, count %u alloc %lld fullness %lld",
         (unsigned long long)s->frame, closing->count, (long long)closing->alloc,
@@ -915,6 +925,7 @@ static void take_frame_end(stream_state* s, long long cycle) {
   s->frame++;
   s->fe_taken = 1;
   s->last_fe = cycle;
+  s->fe_allowed = cycle + guard_wait();
   open_frame(s, s->frame);
   if (s->ledger_update_pending && s->ledger_update_frame == s->frame) {
     s->ledger_bits_per_frame = s->ledger_next_bits_per_frame;
@@ -1982,6 +1993,7 @@ void mrcm_init(int num_ports, int num_streams) {
     stream_state* s = &model.streams[i];
     s->next_change = NO_CYCLE;
     s->last_fe = NO_CYCLE;
+    s->fe_allowed = NO_CYCLE;
     s->job_pending_until = NO_CYCLE;
     s->commit_unknown_until = NO_CYCLE;
     for (int b = 0; b < ERR_COUNT; b++) s->error_set_cycle[b] = NO_CYCLE;

@@ -661,16 +661,16 @@ static void test_twin(void) {
 // MODEL FIT
 // Entries are {bits_avg, qp_avg, mad_avg, vod_avg}. The expected values were
 // worked through the steps of the specification with a calculator.
-static void fit_case(const char* name, const uint32_t rows[][4], int count, uint32_t sigma,
-                     int64_t xi2, int64_t log2_xi1, uint32_t fits, uint32_t mad_pred,
-                     uint32_t vod_pred) {
+static void fit_case_from(const char* name, uint32_t g0, const uint32_t rows[][4], int count,
+                          uint32_t sigma, int64_t xi2, int64_t log2_xi1, uint32_t fits,
+                          uint32_t mad_pred, uint32_t vod_pred) {
   stream_state* s = &model.streams[0];
   level_state* lv = &s->levels[0];
   ledger_frame lf;
   char what[64];
   memset(lv, 0, sizeof(*lv));
   memset(&lf, 0, sizeof(lf));
-  lv->sigma = 4096;
+  lv->sigma = g0;
   lv->xi2 = 0;
   lv->log2_xi1 = 0x7000;
   for (int i = 0; i < count; i++) put_history(lv, rows[i][0], rows[i][1], rows[i][2], rows[i][3]);
@@ -689,6 +689,12 @@ static void fit_case(const char* name, const uint32_t rows[][4], int count, uint
   expect(what, lv->vod_pred, vod_pred);
   snprintf(what, sizeof(what), "%s qp_last", name);
   expect(what, lv->qp_last, rows[count - 1][1]);
+}
+
+static void fit_case(const char* name, const uint32_t rows[][4], int count, uint32_t sigma,
+                     int64_t xi2, int64_t log2_xi1, uint32_t fits, uint32_t mad_pred,
+                     uint32_t vod_pred) {
+  fit_case_from(name, 4096, rows, count, sigma, xi2, log2_xi1, fits, mad_pred, vod_pred);
 }
 
 static void test_fit(void) {
@@ -720,6 +726,14 @@ static void test_fit(void) {
   // More bits at the larger Q: NUM = -8512800, xi1 would be negative.
   static const uint32_t reversed[2][4] = {{400, 64, 256, 1024}, {1600, 256, 300, 2000}};
   fit_case("non-physical", reversed, 2, 4096, 0, 0x7000, 0, 300, 2000);
+
+  // VOD 0 in every entry gives A = 0 and SD = 0, so g1 = g0 even at g0 = 0 and
+  // the fit is stored. B = 131072, 65536 and 262144 give Z = 5792, 4096 and
+  // 8192, DET = 25413632 and NUM = 8672000, so qx = 2795, sx = 13, xi2 = -390
+  // and log2_xi1 = 46887 - 53248 + 32768. The MAD predictor has DP = 0.
+  static const uint32_t flat[3][4] = {{1600, 160, 256, 0}, {1000, 256, 256, 0}, {2400, 160, 1024, 0}};
+  fit_case_from("flat at sigma 0", 0, flat, 3, 0, -390, 26407, 1, 1024, 0);
+  fit_case_from("flat at sigma 1.0", 4096, flat, 3, 4096, -390, 26407, 1, 1024, 0);
   end_case();
 }
 
@@ -940,6 +954,210 @@ static void test_commit(void) {
   end_case();
 }
 
+// GUARD WAITS
+// Each wait takes the GUARD_CYCLES value in force in its first cycle, and 0
+// acts as 1.
+static void expect_frame(const char* what, int stream, uint64_t frame) {
+  expect(what, (long long)model.streams[stream].frame, (long long)frame);
+}
+
+static void test_guard_waits(void) {
+  const stream_state* s = &model.streams[0];
+  begin_case("guard waits");
+  mrcm_init(4, 64);
+  write_ok(1, 0x0018, 100);
+  write_ok(3, 0x001C, 50);
+  configure(0, 5, 0, 80000);
+  configure(1, 22, 1, 80000);
+
+  // STARTING under 100 raised to 500, and under 500 lowered to 50
+  write_ok(40, stream_addr(0, 0x40), 1);
+  write_ok(42, 0x0018, 500);
+  write_ok(44, stream_addr(1, 0x40), 1);
+  write_ok(46, 0x0018, 50);
+  status_of(140, 0, 0, 0, 0, STATUS_INACTIVE);
+  status_of(141, 0, 0, 0, 0, STATUS_OK);
+  status_of(544, 1, 1, 0, 0, STATUS_INACTIVE);
+  status_of(545, 1, 1, 0, 0, STATUS_OK);
+
+  // frame-end spacing taken under 500 and lowered to 50, then under 50 and
+  // lowered to 0, then under 0
+  write_ok(590, 0x0018, 500);
+  frame_end(600, 1);
+  write_ok(610, 0x0018, 50);
+  frame_end(1099, 1);
+  expect_frame("frame after the frame end at 1099", 0, 1);
+  expect("FE_IGNORED at 1099", s->error_set_cycle[ERR_FE_IGNORED], 1099);
+  frame_end(1100, 1);
+  expect_frame("frame after the frame end at 1100", 0, 2);
+  write_ok(1110, 0x0018, 0);
+  frame_end(1149, 1);
+  expect("FE_IGNORED at 1149", s->error_set_cycle[ERR_FE_IGNORED], 1149);
+  frame_end(1150, 1);
+  frame_end(1151, 1);
+  expect_frame("frame after frame ends one cycle apart at guard 0", 0, 4);
+
+  // FLUSHING under 300 lowered to 0, and a start under 0
+  write_ok(1160, 0x0018, 300);
+  write_ok(1170, stream_addr(0, 0x40), 0);
+  write_ok(1180, 0x0018, 0);
+  expect_read(1460, stream_addr(0, 0x44), 0x13, 0x0000FFFFu);
+  expect_read(1480, stream_addr(0, 0x44), 0x10, 0x0000FFFFu);
+  write_ok(1500, stream_addr(0, 0x40), 1);
+  status_of(1501, 0, 0, 0, 1, STATUS_INACTIVE);
+  status_of(1502, 0, 0, 0, 1, STATUS_OK);
+
+  // a spacing begun under 0 is not lengthened by a write in its cycle
+  frame_end(1600, 1);
+  write_ok(1600, 0x0018, 400);
+  frame_end(1601, 1);
+  frame_end(2000, 1);
+  expect("FE_IGNORED at 2000", s->error_set_cycle[ERR_FE_IGNORED], 2000);
+  frame_end(2001, 1);
+  expect_frame("frame of the restarted stream", 0, 3);
+
+  // FLUSHING under 100 raised to 600
+  write_ok(2100, 0x0018, 100);
+  write_ok(2110, stream_addr(1, 0x40), 0);
+  write_ok(2120, 0x0018, 600);
+  expect_read(2200, stream_addr(1, 0x44), 0x13, 0x0000FFFFu);
+  expect_read(2220, stream_addr(1, 0x44), 0x10, 0x0000FFFFu);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  if (case_failures) mrcm_dump_stream(0);
+  end_case();
+}
+
+// FRAME END MEETING A FLUSH
+// The frame end is taken, its job is dropped with the old generation, and the
+// stream leaves FLUSHING after the guard.
+static void test_frame_end_flush(void) {
+  int id[3];
+  const stream_state* s2 = &model.streams[2];
+  const stream_state* s3 = &model.streams[3];
+  begin_case("frame end meeting a flush");
+  mrcm_init(4, 64);
+  write_ok(1, 0x0018, 100);
+  write_ok(3, 0x001C, 1000);
+  configure(2, 5, 2, 80000);
+  configure(3, 22, 3, 80000);
+  write_ok(40, stream_addr(2, 0x40), 1);
+  write_ok(42, stream_addr(3, 0x40), 1);
+
+  // enable cleared in the cycle of the frame end, with block 0 outstanding
+  id[0] = status_of(200, 2, 2, 0, 0, STATUS_OK);
+  mrcm_response(2, id[0], 0x001);
+  id[1] = status_of(205, 3, 3, 0, 0, STATUS_OK);
+  mrcm_response(3, id[1], 0x011);
+  id[2] = status_of(210, 2, 2, 0, 1, STATUS_OK);
+  mrcm_response(2, id[2], 0x002);
+  mrcm_feedback(220, 2, 0x002, 2, 0, 1, 500);
+  expect_read(230, stream_addr(2, 0x50), 30500, 0xFFFFFFFFu);
+  frame_end(300, 1ull << 2);
+  write_ok(300, stream_addr(2, 0x40), 0);
+  expect_frame("frame of stream 2 after the frame end", 2, 1);
+  expect("FE_IGNORED of stream 2", s2->error_set_cycle[ERR_FE_IGNORED], NO_CYCLE);
+  expect_read(310, stream_addr(2, 0x44), 0x13, 0x0000FFFFu);
+  expect_read(312, stream_addr(2, 0x48), 0, 0);
+  mrcm_feedback(330, 2, 0x001, 2, 0, 0, 700);
+  expect("stale entry retired", model.requests[id[0]].retired, 1);
+  expect("history entries after the dropped job", s2->levels[0].history_count, 0);
+  expect("level 0 fits after the dropped job", s2->levels[0].fits, 0);
+  expect_read(399, stream_addr(2, 0x44), 0x13, 0x0000FFFFu);
+  expect_read(420, stream_addr(2, 0x44), 0x10, 0x0000FFFFu);
+  expect_read(422, stream_addr(2, 0x54), 0, 0xFFFFFFFFu);
+
+  // flush with enable in the cycle of the frame end, then the restart
+  frame_end(500, 1ull << 3);
+  write_ok(500, stream_addr(3, 0x40), 3);
+  expect_frame("frame of stream 3 after the frame end", 3, 1);
+  status_of(700, 3, 3, 0, 0, STATUS_INACTIVE);
+  id[2] = status_of(701, 3, 3, 0, 0, STATUS_OK);
+  mrcm_response(3, id[2], 0x012);
+  mrcm_feedback(710, 3, 0x011, 3, 0, 0, 900);
+  expect("old generation entry retired", model.requests[id[1]].retired, 1);
+  expect_read(720, stream_addr(3, 0x50), 30000, 0xFFFFFFFFu);
+  expect_read(722, stream_addr(3, 0x6C), (uint32_t)model.requests[id[2]].alloc, 0xFFFFFFFFu);
+  expect_read(724, stream_addr(3, 0x54), 0x002, 0xFFFFFFFFu);
+  expect("history entries of the restart", s3->levels[0].history_count, 0);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  if (case_failures) mrcm_dump_stream(3);
+  end_case();
+}
+
+// SIGNED BUFFER
+// CFG0 with port p, G = 1, qp 10 to 51 and a step of 15, N = 4 with one
+// HGOP, 40,000 bits per frame, so frame 0 has frame_qp 15 from the initial-QP
+// rule and a buffer clamp gives QP 30 above the high mark and 10 below the
+// low one.
+static void configure_buffer(int stream, long long cycle, uint32_t size, uint32_t init,
+                             uint32_t high, uint32_t low) {
+  uint32_t words[SHADOW_WORDS] = {0x0F330A00u | (uint32_t)(stream & 3), 0x01000004u, 40000, size,
+                                  init, high, low, 0, 0};
+  for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle + i, stream_addr(stream, 4 * i), words[i]);
+  write_ok(cycle + SHADOW_WORDS, stream_addr(stream, 0x40), 1);
+}
+
+static void test_signed_buffer(void) {
+  int id[4], qp, status;
+  begin_case("signed buffer");
+  mrcm_init(4, 64);
+  write_ok(1, 0x0018, 100);
+  write_ok(3, 0x001C, 1000);
+  configure_buffer(4, 10, 0x7FFFFFFEu, 0x7FF00000u, 0x7FFFFFFFu, 0x80000000u);
+  configure_buffer(5, 30, 0xFFFFFFFFu, 0x7FFFFF00u, 0xFFFFFFFFu, 0x80000000u);
+  configure_buffer(6, 50, 0, 0xFFFE7960u, 0x7FFFFFFFu, 0xFFFFFC18u);
+  configure_buffer(7, 70, 0, 0x80000000u, 0x7FFFFFFFu, 0x80000000u);
+
+  // feedback saturates at 2^31 - 1, above a size of 2^31 - 2, and PF above
+  // 2^31 - 1 is above a high mark of 2^31 - 1
+  id[0] = status_of(200, 0, 4, 0, 0, STATUS_OK);
+  mrcm_response(0, id[0], 0x001);
+  id[1] = status_of(210, 0, 4, 0, 1, STATUS_OK);
+  mrcm_response(0, id[1], 0x002);
+  expect("allocation of block 1", model.requests[id[1]].alloc > 0, 1);
+  mrcm_feedback(220, 0, 0x001, 4, 0, 0, 0xFFFFF);
+  expect_read(230, stream_addr(4, 0x50), 0x7FFFFFFFu, 0xFFFFFFFFu);
+  expect_read(232, stream_addr(4, 0x54), 0x040, 0xFFFFFFFFu);
+  id[2] = request(240, 0, 4, 0, 2, 400, 1600, 128, 30, STATUS_OK);
+  mrcm_response(0, id[2], 0x003);
+  mrcm_feedback(250, 0, 0x002, 4, 0, 1, 0xFFFFF);
+  expect_read(260, stream_addr(4, 0x50), 0x7FFFFFFFu, 0xFFFFFFFFu);
+  // block 2 was given nothing, so PF = 2^31 - 1 is not above the mark and
+  // the raw QP of 51 takes the frame clamp
+  id[3] = request(270, 0, 4, 0, 3, 400, 1600, 128, 17, STATUS_OK);
+
+  // a size of 2^32 - 1 is never exceeded, and a high mark of -1 is below a
+  // fullness of 0
+  mrcm_feedback(280, 1, 0x7FF, 5, 0, 0, 1);
+  id[0] = request(290, 1, 5, 0, 0, 400, 1600, 128, 30, STATUS_OK);
+  mrcm_response(1, id[0], 0x021);
+  mrcm_feedback(300, 1, 0x021, 5, 0, 0, 0x1000);
+  expect_read(310, stream_addr(5, 0x50), 0x7FFFFFFFu, 0xFFFFFFFFu);
+  expect_read(312, stream_addr(5, 0x54), 0x010, 0xFFFFFFFFu);
+  frame_end(320, 1ull << 5);
+  id[1] = request(330, 1, 5, 1, 0, 400, 1600, 128, 30, STATUS_OK);
+
+  // a negative fullness is never above a size of 0, and below a low mark of
+  // -1000; the frame end clamps it to 0
+  expect_read(340, stream_addr(6, 0x50), 0xFFFE7960u, 0xFFFFFFFFu);
+  id[2] = request(350, 2, 6, 0, 0, 400, 1600, 128, 10, STATUS_OK);
+  mrcm_response(2, id[2], 0x031);
+  mrcm_feedback(360, 2, 0x031, 6, 0, 0, 500);
+  expect_read(370, stream_addr(6, 0x50), 0xFFFE7B54u, 0xFFFFFFFFu);
+  expect_read(372, stream_addr(6, 0x54), 0, 0xFFFFFFFFu);
+  frame_end(380, 1ull << 6);
+  expect_read(390, stream_addr(6, 0x50), 0, 0xFFFFFFFFu);
+  expect_read(392, stream_addr(6, 0x54), 0x080, 0xFFFFFFFFu);
+
+  // BUF_INIT of -2^31
+  expect_read(400, stream_addr(7, 0x50), 0x80000000u, 0xFFFFFFFFu);
+  id[3] = mrcm_request(410, 3, 7, 0, 0, 400, 1600, 128, &qp, &status);
+  expect("status at a fullness of -2^31", status, STATUS_OK);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  if (case_failures) mrcm_dump_stream(4);
+  end_case();
+}
+
 int main(void) {
   test_tables();
   test_ratio();
@@ -953,6 +1171,9 @@ int main(void) {
   test_fit();
   test_allocation();
   test_commit();
+  test_guard_waits();
+  test_frame_end_flush();
+  test_signed_buffer();
   printf("%d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed ? 1 : 0;
 }
