@@ -299,6 +299,51 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        matching the model, latency at most 40 and no request stall, errors
        charged to stream 5 only (FB_TIMEOUT), the number of lost feedbacks
        and the testbench's count of live entries on port 1 printed
+   * - ``frame_end_flush``
+     - eight streams of 16 blocks, guard 4,000, FB_TIMEOUT 1,500, free frame
+       ends; streams 2 and 6 alone on port 2 with directed frames whose last
+       feedback is held
+     - the rows of Where transfers meet (Minnow-RC interface specification)
+       for a frame end meeting an ``enable`` clear (stream 2) and a flush
+       with ``enable`` (stream 6) in one cycle, a failure if the meeting is
+       missed: no FE_IGNORED, FLUSHING before and DISABLED after the guard
+       (STATUS), the restart of stream 6 from a request one cycle before and
+       one in the cycle it is ACTIVE again, the old frame's feedback released
+       after the flush and after the restart counting nothing (FULLNESS,
+       LEDGER registers, no UNKNOWN_FB), both streams serving new frames,
+       every other stream's later frame ends taken and the job of each
+       stream's last frame end finished within the guard (JOB_FRAME,
+       JOB_TIME); a cycle watchdog of 120,000 edges
+   * - ``guard_writes``
+     - four streams of four blocks, one per port, feedback 40 cycles after
+       each request
+     - ``GUARD_CYCLES`` written during each kind of wait (Frame end and
+       Streams): starts under 1,000, 3,000 and 2,000 with later writes up to
+       3,000 and down to 0, frame-end spacings under 2,500, 500 and 3,000
+       lowered, raised and set to 0, and flushes under 1,500, 300 and 1,000
+       lowered, raised and set to 0. Each spacing is tried a cycle before its
+       end (ignored, FE_IGNORED, a request of the next frame gated as FRAME)
+       and at its end (taken, the request served). Starts and restarts are
+       timed by a request one cycle before ACTIVE (INACTIVE) and one in that
+       cycle, and the end of a flush without ``enable`` by STATUS reads
+   * - ``buffer_limits``
+     - five streams of 16 blocks at G = 4, four frames, buffer step 6
+     - the signed fullness of Buffer (Minnow-RC interface specification):
+       feedback of 2^20 - 1 bits that saturates the fullness at 2^31 - 1 with
+       no drain and with ``BUF_SIZE`` at 2^31 - 2 and 2^32 - 1, PF = F + I
+       past 2^31 - 1 against ``BUF_HIGH`` 2^31 - 1, ``BUF_INIT`` of -2^31 and
+       -100,000 against ``BUF_LOW`` of -1,000, ``BUF_HIGH`` of -1 and
+       ``BUF_SIZE`` of 2^31; FULLNESS, BUF_OVERFLOW and BUF_UNDERFLOW at the
+       quiet point of every frame
+   * - ``flat_fit``
+     - one stream at G = 1, N = 8, ``DEF_SIGMA`` of level 0 at 0, blocks with
+       VOD 0 and a MAD of 2, 8 or 14 by frame, no plant noise, 12 frames
+     - the fit of Model fit (Minnow-RC interface specification) with SD = 0,
+       which goes on with g1 = g0 = 0 and stores xi2 and log2 xi1: the QPs of
+       the later frames, the records printed, and a failure if no record
+       carries a stored fit. Run with a copy of the model that refuses this
+       fit, the records from 3 on and their frame QPs differ, so the test
+       tells the two outcomes apart
 
 Cover points
 ------------
@@ -418,6 +463,14 @@ Design review cases
      - ``lost_feedback``, ``age_edges``
    * - a flushed generation's feedback counting for a later generation
      - ``flush_generations``
+   * - a frame end and a flush or ``enable`` clear of one stream in one cycle
+     - ``frame_end_flush``
+   * - the ``GUARD_CYCLES`` value a wait takes
+     - ``guard_writes``
+   * - signed, saturating buffer fullness and signed buffer registers
+     - ``buffer_limits``
+   * - a fit with SD = 0 from a zero sigma
+     - ``flat_fit``
 
 Not yet checked
 ---------------

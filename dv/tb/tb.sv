@@ -142,6 +142,7 @@ module tb;
   longint stream_last_fe[NUM_STREAMS];
   longint stream_active_cycle[NUM_STREAMS];
   bit stream_feedback_lost[NUM_STREAMS];  // every feedback of the stream is dropped
+  int stream_fb_bits[NUM_STREAMS];  // bits of every feedback of the stream, or -1 for the plant
   longint qp_log[NUM_STREAMS][$];
 
   typedef struct {
@@ -161,6 +162,9 @@ module tb;
   bit fe_directed_pending;
   longint fe_directed_at;
   logic [NUM_STREAMS-1:0] fe_directed_mask;
+  bit fe_directed_driven;  // the frame end on the port is the directed one
+  longint fe_queue_at[$];  // directed frame ends waiting behind the pending one
+  logic [NUM_STREAMS-1:0] fe_queue_mask[$];
   longint fe_last_cycle = -1;
   logic [NUM_STREAMS-1:0] fe_last_mask;
   bit fe_driven;
@@ -235,6 +239,7 @@ module tb;
   `include "tests_regs.svh"
   `include "tests_coverage.svh"
   `include "tests_ledger_age.svh"
+  `include "tests_corners.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -291,6 +296,10 @@ module tb;
       "age_edges": fork test_age_edges(); join
       "flush_generations": fork test_flush_generations(); join
       "lost_feedback": fork test_lost_feedback(); join
+      "frame_end_flush": fork test_frame_end_flush(); join
+      "guard_writes": fork test_guard_writes(); join
+      "buffer_limits": fork test_buffer_limits(); join
+      "flat_fit": fork test_flat_fit(); join
       default: begin
         note_mismatch($sformatf("unknown test name %s", test_name));
       end

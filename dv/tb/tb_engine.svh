@@ -35,6 +35,9 @@ function automatic void clear_traffic();
   end
   fe_mode = FE_OFF;
   fe_directed_pending = 1'b0;
+  fe_directed_driven = 1'b0;
+  fe_queue_at.delete();
+  fe_queue_mask.delete();
   fe_driven = 1'b0;
   if (apb_current != null) begin
     apb_current.aborted = 1'b1;
@@ -93,7 +96,16 @@ function automatic void observe_frame_end(longint ended);
   frame_ends_sent++;
   fe_last_cycle = ended;
   fe_last_mask = pipe_mrc_fe_mask;
-  fe_directed_pending = 1'b0;
+  // A free-running frame end accepted ahead of a directed one leaves it pending.
+  if (fe_directed_driven) begin
+    fe_directed_driven = 1'b0;
+    fe_directed_pending = 1'b0;
+    if (fe_queue_at.size() > 0) begin
+      fe_directed_at = fe_queue_at.pop_front();
+      fe_directed_mask = fe_queue_mask.pop_front();
+      fe_directed_pending = 1'b1;
+    end
+  end
   for (int s = 0; s < NUM_STREAMS; s++) begin
     if (!mask[s] || !stream_traffic[s] || !stream_fe_wait[s]) continue;
     stream_frame[s] = (stream_frame[s] + 1) & 16'hFFFF;
@@ -337,8 +349,10 @@ function automatic void drive_frame_end();
   bit all_ready;
   if (fe_driven && !(fe_last_cycle == cycle - 1)) return;  // still waiting for ready
   mask = '0;
+  fe_directed_driven = 1'b0;
   if (fe_directed_pending && cycle >= fe_directed_at) begin
     mask = fe_directed_mask;
+    fe_directed_driven = 1'b1;
   end else if (fe_mode == FE_SYNC && cycle >= fe_next_allowed) begin
     all_ready = 1'b1;
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -368,7 +382,8 @@ function automatic feedback_item make_feedback(block_item item);
   fb.stream = item.stream;
   fb.frame = item.frame;
   fb.block = item.block;
-  fb.bits = plant_bits(item, item.rsp_qp);
+  fb.bits = stream_fb_bits[item.stream] >= 0 ? stream_fb_bits[item.stream] :
+                                                plant_bits(item, item.rsp_qp);
   return fb;
 endfunction
 

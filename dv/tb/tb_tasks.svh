@@ -68,6 +68,7 @@ task automatic defaults();
     stream_fade_frames[s] = 4;
     stream_skip_from[s] = -1;
     stream_skip_to[s] = -1;
+    stream_fb_bits[s] = -1;
   end
   void'($value$plusargs("watchdog=%d", watchdog_edges));
 endtask
@@ -278,6 +279,18 @@ task automatic send_frame_end(logic [NUM_STREAMS-1:0] mask, longint at_cycle = -
   fe_directed_pending = 1'b1;
   wait (!fe_directed_pending);
 endtask
+
+// Queues a directed frame end behind any that is pending and returns at once.
+function automatic void post_frame_end(logic [NUM_STREAMS-1:0] mask, longint at_cycle);
+  if (fe_directed_pending) begin
+    fe_queue_at.push_back(at_cycle);
+    fe_queue_mask.push_back(mask);
+  end else begin
+    fe_directed_mask = mask;
+    fe_directed_at = at_cycle;
+    fe_directed_pending = 1'b1;
+  end
+endfunction
 
 task automatic send_extra_feedback(int port, int tag, int s, int frame, int block, int bits,
                                    longint due = -1);
