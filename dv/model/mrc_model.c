@@ -781,11 +781,12 @@ static void count_feedback(stream_state* s, ledger_frame* lf, const request_entr
   lf->outstanding_alloc -= entry->alloc;
   lf->outstanding--;
   s->inflight -= entry->alloc;
-  s->fullness = min64(s->fullness + bits, FULLNESS_MAX);
+  int64_t sum = s->fullness + bits;
+  s->fullness = min64(sum, FULLNESS_MAX);
   trace(s, cycle, "feedback frame %llu block %d bits %u alloc %lld fullness %lld",
         (unsigned long long)lf->frame, entry->block, bits, (long long)entry->alloc,
         (long long)s->fullness);
-  if (s->fullness > (int64_t)s->ledger_buf_size) set_error(s, ERR_BUF_OVERFLOW, cycle);
+  if (sum > (int64_t)s->ledger_buf_size) set_error(s, ERR_BUF_OVERFLOW, cycle);
   if (lf->closed && lf->outstanding == 0) complete_frame(s, lf, lf->committed, 0, cycle);
   refresh(s, cycle);
 }

@@ -1107,6 +1107,7 @@ static void test_signed_buffer(void) {
   configure_buffer(5, 30, 0xFFFFFFFFu, 0x7FFFFF00u, 0xFFFFFFFFu, 0x80000000u);
   configure_buffer(6, 50, 0, 0xFFFE7960u, 0x7FFFFFFFu, 0xFFFFFC18u);
   configure_buffer(7, 70, 0, 0x80000000u, 0x7FFFFFFFu, 0x80000000u);
+  configure_buffer(8, 90, 0x7FFFFFFFu, 0x7FFFFFFFu, 0x7FFFFFFFu, 0x80000000u);
 
   // feedback saturates at 2^31 - 1, above a size of 2^31 - 2, and PF above
   // 2^31 - 1 is above a high mark of 2^31 - 1
@@ -1153,6 +1154,14 @@ static void test_signed_buffer(void) {
   expect_read(400, stream_addr(7, 0x50), 0x80000000u, 0xFFFFFFFFu);
   id[3] = mrcm_request(410, 3, 7, 0, 0, 400, 1600, 128, &qp, &status);
   expect("status at a fullness of -2^31", status, STATUS_OK);
+
+  // the overflow check takes the sum before the saturation, so a full buffer
+  // of 2^31 - 1 is exceeded by one more bit
+  id[0] = request(420, 0, 8, 0, 0, 400, 1600, 128, 13, STATUS_OK);
+  mrcm_response(0, id[0], 0x041);
+  mrcm_feedback(430, 0, 0x041, 8, 0, 0, 1);
+  expect_read(440, stream_addr(8, 0x50), 0x7FFFFFFFu, 0xFFFFFFFFu);
+  expect_read(442, stream_addr(8, 0x54), 0x040, 0xFFFFFFFFu);
   expect("protocol faults", mrcm_protocol_faults(), 0);
   if (case_failures) mrcm_dump_stream(4);
   end_case();
