@@ -300,10 +300,10 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        charged to stream 5 only (FB_TIMEOUT), the number of lost feedbacks
        and the testbench's count of live entries on port 1 printed
    * - ``frame_end_flush``
-     - eight streams of 16 blocks, guard 4,000, FB_TIMEOUT 1,500, free frame
+     - eight streams of 16 blocks, guard 30,000, FB_TIMEOUT 1,500, free frame
        ends; streams 2 and 6 alone on port 2 with directed frames whose last
        feedback is held
-     - the rows of Where transfers meet (Minnow-RC interface specification)
+     - the row of Where transfers meet (Minnow-RC interface specification)
        for a frame end meeting an ``enable`` clear (stream 2) and a flush
        with ``enable`` (stream 6) in one cycle, a failure if the meeting is
        missed: no FE_IGNORED, FLUSHING before and DISABLED after the guard
@@ -313,21 +313,24 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        LEDGER registers, no UNKNOWN_FB), both streams serving new frames,
        every other stream's later frame ends taken and the job of each
        stream's last frame end finished within the guard (JOB_FRAME,
-       JOB_TIME); a cycle watchdog of 120,000 edges
+       JOB_TIME); a cycle watchdog of 400,000 edges
    * - ``guard_writes``
      - four streams of four blocks, one per port, feedback 40 cycles after
        each request
      - ``GUARD_CYCLES`` written during each kind of wait (Frame end and
-       Streams): starts under 1,000, 3,000 and 2,000 with later writes up to
-       3,000 and down to 0, frame-end spacings under 2,500, 500 and 3,000
-       lowered, raised and set to 0, and flushes under 1,500, 300 and 1,000
-       lowered, raised and set to 0. Each spacing is tried a cycle before its
-       end (ignored, FE_IGNORED, a request of the next frame gated as FRAME)
-       and at its end (taken, the request served). Starts and restarts are
-       timed by a request one cycle before ACTIVE (INACTIVE) and one in that
-       cycle, and the end of a flush without ``enable`` by STATUS reads
+       Streams), every checked wait begun under 30,000 or more: starts under
+       30,000, 32,767 and 31,000 followed by writes up to 32,767 and down to
+       0, frame-end spacings under 30,000, 32,767 and 30,000 raised, lowered
+       and set to 0, flushes under 30,000 and 31,000 raised and lowered, and
+       restarts from FLUSHING with a write accepted in the cycle before the
+       restart (taken) and in its cycle (not taken). Each spacing is tried a
+       cycle before its end (ignored, FE_IGNORED, a request of the next frame
+       gated as FRAME) and at its end (taken, the request served). Starts and
+       restarts are timed by a request one cycle before ACTIVE (INACTIVE) and
+       one in that cycle, and the end of a flush without ``enable`` by STATUS
    * - ``buffer_limits``
-     - five streams of 16 blocks at G = 4, four frames, buffer step 6
+     - five streams of 16 blocks at G = 4, guard 30,000, four frames, buffer
+       step 6
      - the signed fullness of Buffer (Minnow-RC interface specification):
        feedback of 2^20 - 1 bits that saturates the fullness at 2^31 - 1 with
        no drain and with ``BUF_SIZE`` at 2^31 - 2 and 2^32 - 1, PF = F + I
@@ -336,8 +339,9 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        ``BUF_SIZE`` of 2^31; FULLNESS, BUF_OVERFLOW and BUF_UNDERFLOW at the
        quiet point of every frame
    * - ``flat_fit``
-     - one stream at G = 1, N = 8, ``DEF_SIGMA`` of level 0 at 0, blocks with
-       VOD 0 and a MAD of 2, 8 or 14 by frame, no plant noise, 12 frames
+     - one stream at G = 1, N = 8, guard 30,000, ``DEF_SIGMA`` of level 0 at
+       0, blocks with VOD 0 and a MAD of 2, 8 or 14 by frame, no plant noise,
+       nine frames
      - the fit of Model fit (Minnow-RC interface specification) with SD = 0,
        which goes on with g1 = g0 = 0 and stores xi2 and log2 xi1: the QPs of
        the later frames, the records printed, and a failure if no record
@@ -388,6 +392,12 @@ below.
 * Streams are started with ``GUARD_CYCLES`` at 30,000 whenever many start
   together, because the cycle a stream turns ACTIVE is not predictable when
   its start work outlasts the guard.
+* The four tests of the guard, the meeting of a frame end with a flush, the
+  buffer limits and the flat fit keep every wait they check at 30,000 or
+  more, because below the refit bound the end of a start or flush and
+  whether a frame end is taken are not specified (Minnow-RC interface
+  specification, Frame end). The older tests run at smaller guards with at
+  most eight streams and were left as they are.
 * ``MAD_MAX`` and the other limits read when a request is served are written
   only while no request is outstanding.
 * A shadow word read before its first write may return X in simulation,

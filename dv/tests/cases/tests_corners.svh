@@ -60,14 +60,13 @@ task automatic check_last_jobs(int first, int count);
 endtask
 
 // FRAME END MEETING A FLUSH
-// Eight streams of 16 blocks run free frame ends a guard of 4,000 apart, which holds at least the
-// feedback timeout of 1,500 and eight job times. Streams 2 and 6 have port 2 to themselves and
-// send directed frames. Each ends frame 0, with the feedback of its last block held, in the cycle
-// a CTRL write completes: stream 2 clears enable and stays DISABLED, stream 6 flushes with enable
-// and restarts. The old frame's feedback comes after the flush, for stream 6 once the new
-// generation is ACTIVE. The other streams' frame ends must still be taken and their jobs finish.
-// A job queue that waits for the dropped job stops every later job, so the test has a cycle
-// watchdog of its own.
+// Eight streams of 16 blocks run free frame ends at the reset guard of 30,000, the refit bound.
+// Streams 2 and 6 have port 2 to themselves and send directed frames. Each ends frame 0, with the
+// feedback of its last block held, in the cycle a CTRL write completes: stream 2 clears enable
+// and is started again once DISABLED, stream 6 flushes with enable and restarts by itself. The
+// old frame's feedback comes after the flush, for stream 6 once the new generation is ACTIVE.
+// The other streams' frame ends must still be taken and their jobs finish. A job queue that
+// waits for the dropped job stops every later job, so the test has a cycle watchdog of its own.
 localparam int MEET_BLOCKS = 16;
 
 task automatic victim_frame(int s, int frame);
@@ -97,72 +96,75 @@ endtask
 task automatic test_frame_end_flush();
   localparam int COUNT = 8;
   apb_command command;
-  block_item held;
+  block_item held[2];
   block_item edge_request[2];
-  longint flushing;
+  longint flushing[2];
   longint active;
 
-  if (!$test$plusargs("watchdog=")) watchdog_edges = 120_000;
+  if (!$test$plusargs("watchdog=")) watchdog_edges = 400_000;
   reset_block();
-  set_guard(4000);
+  set_guard(30000);
   set_fb_timeout(1500);
   setup_streams(0, COUNT, MEET_BLOCKS);
   start_traffic(0, COUNT, 1000, FE_FREE);
   stream_traffic[2] = 1'b0;
   stream_traffic[6] = 1'b0;
 
-  // enable cleared on stream 2
+  // enable cleared on stream 2, flush with enable on stream 6
   victim_frame(2, 0);
   frame_end_with_ctrl(2, 0, command);
-  flushing = command.accept_cycle + 1;
-  held = find_pending(2, 0, MEET_BLOCKS - 1);
-  if (held == null) note_mismatch("feedback of stream 2 frame 0 not held");
-  else held.fb_release = flushing + 100;
-  wait_until(flushing + guard_cycles - 12);
-  expect_state(2, STREAM_FLUSHING, "before the guard");
-  wait_until(flushing + guard_cycles + 12);
-  expect_state(2, STREAM_DISABLED, "after the guard");
-  expect_error_bit(2, ERR_FE_IGNORED, 1'b0, "after its frame end");
-  expect_error_bit(2, ERR_UNKNOWN_FB, 1'b0, "after the old frame's feedback");
-
-  // flush with enable on stream 6, restart and the old frame's feedback in the new generation
+  flushing[0] = command.accept_cycle + 1;
   victim_frame(6, 0);
   frame_end_with_ctrl(6, CTRL_FLUSH | CTRL_ENABLE, command);
-  flushing = command.accept_cycle + 1;
-  active = flushing + 2 * guard_cycles;
+  flushing[1] = command.accept_cycle + 1;
+  active = flushing[1] + 2 * guard_cycles;
   stream_active_cycle[6] = active;
   stream_frame[6] = 0;
   stream_had_fe[6] = 1'b0;
-  held = find_pending(6, 0, MEET_BLOCKS - 1);
-  if (held == null) note_mismatch("feedback of stream 6 frame 0 not held");
-  else held.fb_release = active + 20;
-  wait_until(flushing + guard_cycles - 12);
+  held[0] = find_pending(2, 0, MEET_BLOCKS - 1);
+  held[1] = find_pending(6, 0, MEET_BLOCKS - 1);
+  if (held[0] == null || held[1] == null) note_mismatch("feedback of a frame 0 not held");
+  else begin
+    held[0].fb_release = flushing[0] + 100;
+    held[1].fb_release = active + 20;
+  end
+
+  wait_until(flushing[0] + guard_cycles - 12);
+  expect_state(2, STREAM_FLUSHING, "before the guard");
+  wait_until(flushing[0] + guard_cycles + 12);
+  expect_state(2, STREAM_DISABLED, "after the guard");
+  expect_error_bit(2, ERR_FE_IGNORED, 1'b0, "after its frame end");
+  expect_error_bit(2, ERR_UNKNOWN_FB, 1'b0, "after the old frame's feedback");
+  wait_until(flushing[1] + guard_cycles - 12);
   expect_state(6, STREAM_FLUSHING, "before the guard");
+
+  // stream 6 restarts by itself and the old frame's feedback comes in the new generation
   send_request(2, 6, 0, 0, active - 1, STATUS_INACTIVE);
   edge_request[0] = last_directed(2);
   send_request(2, 6, 0, 0, active, STATUS_OK);
   edge_request[1] = last_directed(2);
+
+  // stream 2 starts again beside it
+  start_stream(2);
   wait_answered(6);
   expect_accepted(edge_request[0], active - 1);
   expect_accepted(edge_request[1], active);
   wait_until(active + 40);
   expect_error_bit(6, ERR_UNKNOWN_FB, 1'b0, "after the old frame's feedback");
+  expect_error_bit(6, ERR_FE_IGNORED, 1'b0, "after its frame end");
   stream_next_block[6] = 1;
-  stream_frames_left[6] = 3;
+  stream_frames_left[6] = 2;
   stream_fe_wait[6] = 1'b0;
   stream_traffic[6] = 1'b1;
-
-  // stream 2 starts again beside it
-  start_stream(2);
   wait_active(2, 1);
   stream_frames_left[2] = 2;
   stream_fe_wait[2] = 1'b0;
   stream_traffic[2] = 1'b1;
 
-  // two more frames for the others once the restarted streams have theirs
+  // one more frame for the others once the restarted streams have ended their first
   while (stream_frames_left[6] > 1 || stream_frames_left[2] > 1) @(negedge clk);
   for (int s = 0; s < COUNT; s++) begin
-    if (s != 2 && s != 6) stream_frames_left[s] = 2;
+    if (s != 2 && s != 6) stream_frames_left[s] = 1;
   end
   while (!traffic_done()) @(negedge clk);
   fe_mode = FE_OFF;
@@ -175,12 +177,22 @@ endtask
 
 // GUARD_CYCLES WRITTEN DURING ITS WAITS
 // Four streams of four blocks, one per port, feedback 40 cycles after each request. Each wait
-// keeps the value it began with: starts under 1,000, 3,000 and 2,000 followed by writes up to
-// 3,000 and down to 0, frame-end spacings under 2,500, 500 and 3,000 lowered, raised and set to
-// 0, and flushes under 1,500, 300 and 1,000 lowered, raised and set to 0. Each spacing is tried a
-// cycle before its end and at its end, each time with a request of the next frame, and every
-// frame is complete before its frame end. Starts and flushes are timed with requests a cycle
-// before and in the cycle a stream turns ACTIVE, and DISABLED is read from STATUS.
+// keeps the value it began with, and every checked wait begins under 30,000 or more, because
+// below the refit bound the end of a wait is not specified. Writes during the waits go up to
+// 32,767 and down to 30,000 and 0:
+//   starts of streams 0 to 2 under 30,000, 32,767 and 31,000
+//   frame-end spacings of stream 0 under 30,000, 32,767 and 30,000, each tried a cycle before
+//   its end and at its end, each time with a request of the next frame
+//   flushes of stream 2 (enable cleared) under 30,000 and of stream 1 under 31,000, with stream 1
+//   restarting under the 30,000 written during its flush
+//   flushes of streams 3 and 0 under 30,000 with a write of GUARD_CYCLES accepted in the cycle
+//   before each restart, which the restart of stream 3 takes, and in the cycle of the restart,
+//   which the restart of stream 0 does not take
+// Starts and restarts are timed with requests a cycle before and in the cycle a stream turns
+// ACTIVE, and the end of a flush without enable by STATUS.
+localparam int GUARD_LOW = 30000;
+localparam int GUARD_HIGH = 32767;
+
 function automatic logic [NUM_STREAMS-1:0] stream_mask(int s);
   logic [NUM_STREAMS-1:0] mask;
   mask = '0;
@@ -188,21 +200,22 @@ function automatic logic [NUM_STREAMS-1:0] stream_mask(int s);
   return mask;
 endfunction
 
-task automatic expect_active_at(int s, int frame, int block, longint active, string what);
-  block_item edge_request[2];
-  send_request(s, s, frame, block, active - 1, STATUS_INACTIVE);
-  edge_request[0] = last_directed(s);
-  send_request(s, s, frame, block, active, STATUS_OK);
-  edge_request[1] = last_directed(s);
-  wait_quiet();
-  expect_accepted(edge_request[0], active - 1);
-  expect_accepted(edge_request[1], active);
-  $display("stream %0d %s: ACTIVE @%0d", s, what, active);
+// Queues a request a cycle before and one in the cycle stream s is to turn ACTIVE.
+task automatic place_active_edge(int s, int block, longint active, output block_item items[2]);
+  send_request(s, s, 0, block, active - 1, STATUS_INACTIVE);
+  items[0] = last_directed(s);
+  send_request(s, s, 0, block, active, STATUS_OK);
+  items[1] = last_directed(s);
 endtask
 
-// Frame f is complete when this is called. A request of frame f + 1 goes out with each frame
-// end, so the frame end a cycle early must leave the first gated as FRAME and the one at the end
-// must let the second through.
+function automatic void check_active_edge(int s, block_item items[2], longint active, string what);
+  expect_accepted(items[0], active - 1);
+  expect_accepted(items[1], active);
+  $display("stream %0d %s: ACTIVE @%0d", s, what, active);
+endfunction
+
+// Frame f is complete when this is called. The frame end a cycle early must leave the first
+// request gated as FRAME and the one at the end must let the second through.
 task automatic spacing_edge(int s, int frame, longint spacing_end, string what);
   block_item edge_request[2];
   send_request(s, s, frame + 1, 0, spacing_end - 1, STATUS_FRAME);
@@ -226,95 +239,114 @@ task automatic spacing_edge(int s, int frame, longint spacing_end, string what);
   check_stream_registers(s);
 endtask
 
+// Writes GUARD_CYCLES so that the write is accepted in cycle at. The wait states are measured
+// first with a write of the value in force, which changes nothing.
+task automatic write_guard_at(int value, longint at);
+  apb_command probe;
+  apb_command command;
+  apb_access(1'b1, REG_GUARD_CYCLES, guard_cycles, 'hF, probe);
+  wait_until(at - 1 - (probe.accept_cycle - probe.setup_cycle));
+  command = apb_post(1'b1, REG_GUARD_CYCLES, value, 'hF);
+  wait (apb_completed > command.id);
+  guard_cycles = value;
+  if (command.accept_cycle != at) begin
+    note_mismatch($sformatf("GUARD_CYCLES write accepted @%0d, placed for @%0d",
+                            command.accept_cycle, at));
+  end
+endtask
+
 task automatic test_guard_writes();
   apb_command command;
-  block_item start_edge[8];
+  block_item edge_items[2];
+  block_item start_items[3][2];
   longint active[4];
   longint spacing_end;
-  longint at;
+  longint flushing;
+  longint restart;
 
-  if (!$test$plusargs("watchdog=")) watchdog_edges = 100_000;
+  if (!$test$plusargs("watchdog=")) watchdog_edges = 400_000;
   for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 40;
   reset_block();
   set_fb_timeout(600);
   for (int s = 0; s < 4; s++) config_stream(s, s, 4, default_rate(s, 4));
 
   // STARTING
-  set_guard(1000);
+  set_guard(GUARD_LOW);
   start_stream(0);
-  set_guard(3000);
-  start_stream(1);
-  set_guard(2000);
-  start_stream(2);
   start_stream(3);
+  set_guard(GUARD_HIGH);
+  start_stream(1);
+  set_guard(31000);
+  start_stream(2);
   set_guard(0);
-  for (int s = 0; s < 4; s++) begin
+  for (int s = 0; s < 3; s++) begin
     active[s] = stream_active_cycle[s];
-    send_request(s, s, 0, 0, active[s] - 1, STATUS_INACTIVE);
-    start_edge[2 * s] = last_directed(s);
-    send_request(s, s, 0, 0, active[s], STATUS_OK);
-    start_edge[2 * s + 1] = last_directed(s);
+    place_active_edge(s, 0, active[s], start_items[s]);
   end
   wait_quiet();
-  for (int s = 0; s < 4; s++) begin
-    expect_accepted(start_edge[2 * s], active[s] - 1);
-    expect_accepted(start_edge[2 * s + 1], active[s]);
-  end
+  check_active_edge(0, start_items[0], active[0], "started under 30000, raised to 32767");
+  check_active_edge(1, start_items[1], active[1], "started under 32767, lowered to 31000 and 0");
+  check_active_edge(2, start_items[2], active[2], "started under 31000, lowered to 0");
+  set_guard(GUARD_LOW);
+  wait_active(3, 1);
   check_registers(0, 4);
 
-  // ACTIVE: frame-end spacing of stream 0
-  set_guard(2500);
+  // ACTIVE: stream 0 ends frame 0 under 30000, stream 2 is flushed under 30000, then both waits
+  // see 32767
   for (int v = 1; v < 4; v++) send_request(0, 0, 0, v, -1, STATUS_OK);
   wait_quiet();
   send_frame_end(stream_mask(0));
-  spacing_end = fe_last_cycle + 2500;
-  set_guard(500);
+  spacing_end = fe_last_cycle + GUARD_LOW;
   for (int v = 0; v < 4; v++) send_request(0, 0, 1, v, -1, STATUS_OK);
-  wait_quiet();
-  spacing_edge(0, 1, spacing_end, "spacing under 2500, lowered to 500");
-  spacing_end = spacing_end + 500;
-  set_guard(3000);
-  spacing_edge(0, 2, spacing_end, "spacing under 500, raised to 3000");
-  spacing_end = spacing_end + 3000;
-  set_guard(0);
-  spacing_edge(0, 3, spacing_end, "spacing under 3000, set to 0");
+  wait_cycles(1000);
+  apb_access(1'b1, stream_reg(2, OFFSET_CTRL), 0, 'hF, command);
+  flushing = command.accept_cycle + 1;
+  set_guard(GUARD_HIGH);
+  spacing_edge(0, 1, spacing_end, "spacing under 30000, raised to 32767");
+  wait_until(flushing + GUARD_LOW - 12);
+  expect_state(2, STREAM_FLUSHING, "flushed under 30000 and raised, before the guard");
+  wait_until(flushing + GUARD_LOW + 12);
+  expect_state(2, STREAM_DISABLED, "flushed under 30000 and raised, after the guard");
 
-  // A spacing under 0 ends a cycle after its frame end. The next frame end also waits for the
-  // previous job, which the model does not time, so it goes out well after the job.
-  at = spacing_end + 1500;
-  send_request(0, 0, 5, 0, at, STATUS_OK);
-  send_frame_end(stream_mask(0), at);
+  // stream 0's spacing under 32767 and stream 1's flush under 31000 see 0, then 30000 is in
+  // force when stream 1 restarts and stream 0 ends its next frame
+  spacing_end = spacing_end + GUARD_HIGH;
+  set_guard(31000);
+  apb_access(1'b1, stream_reg(1, OFFSET_CTRL), CTRL_FLUSH | CTRL_ENABLE, 'hF, command);
+  restart = command.accept_cycle + 1 + 31000;
+  set_guard(0);
+  wait_cycles(100);
+  set_guard(GUARD_LOW);
+  spacing_edge(0, 2, spacing_end, "spacing under 32767, lowered to 31000, 0 and 30000");
+
+  // stream 0's spacing under 30000 sees 0
+  spacing_end = spacing_end + GUARD_LOW;
+  set_guard(0);
+  active[1] = restart + GUARD_LOW;
+  place_active_edge(1, 1, active[1], edge_items);
+  spacing_edge(0, 3, spacing_end, "spacing under 30000, set to 0");
   wait_quiet();
-  expect_error_bit(0, ERR_FE_IGNORED, 1'b0, "frame end after a spacing under 0");
+  check_active_edge(1, edge_items, active[1],
+                    "flushed under 31000, lowered to 0, restarted under 30000");
+  set_guard(GUARD_LOW);
   check_registers(0, 4);
 
-  // FLUSHING: stream 1 under 1500 lowered to 300, restarted under 300
-  set_guard(1500);
-  apb_access(1'b1, stream_reg(1, OFFSET_CTRL), CTRL_FLUSH | CTRL_ENABLE, 'hF, command);
-  set_guard(300);
-  at = command.accept_cycle + 1 + 1500 + 300;
-  expect_active_at(1, 0, 1, at, "flushed under 1500, lowered to 300, restarted under 300");
-
-  // stream 3 under 300 raised to 2000, restarted under 2000
+  // stream 3 restarts under a value written in the cycle before, stream 0 under the value in
+  // force before a write in its own cycle
   apb_access(1'b1, stream_reg(3, OFFSET_CTRL), CTRL_FLUSH | CTRL_ENABLE, 'hF, command);
-  set_guard(2000);
-  at = command.accept_cycle + 1 + 300 + 2000;
-  expect_active_at(3, 0, 1, at, "flushed under 300, raised to 2000, restarted under 2000");
-
-  // stream 2 under 1000 set to 0, and stream 0 flushed under 0
-  set_guard(1000);
-  apb_access(1'b1, stream_reg(2, OFFSET_CTRL), 0, 'hF, command);
-  set_guard(0);
-  at = command.accept_cycle + 1 + 1000;
-  wait_until(at - 12);
-  expect_state(2, STREAM_FLUSHING, "flushed under 1000 and set to 0, before the guard");
-  wait_until(at + 12);
-  expect_state(2, STREAM_DISABLED, "flushed under 1000 and set to 0, after the guard");
-  wait_cycles(1500);
-  apb_access(1'b1, stream_reg(0, OFFSET_CTRL), 0, 'hF, command);
-  wait_until(command.accept_cycle + 20);
-  expect_state(0, STREAM_DISABLED, "flushed under 0");
-  set_guard(1000);
+  restart = command.accept_cycle + 1 + GUARD_LOW;
+  active[3] = restart + GUARD_HIGH;
+  wait_cycles(50);
+  apb_access(1'b1, stream_reg(0, OFFSET_CTRL), CTRL_FLUSH | CTRL_ENABLE, 'hF, command);
+  active[0] = command.accept_cycle + 1 + GUARD_LOW;
+  write_guard_at(GUARD_HIGH, restart - 1);
+  write_guard_at(GUARD_LOW, active[0]);
+  active[0] = active[0] + GUARD_HIGH;
+  place_active_edge(3, 1, active[3], edge_items);
+  place_active_edge(0, 1, active[0], start_items[0]);
+  wait_quiet();
+  check_active_edge(3, edge_items, active[3], "restarted after a write the cycle before");
+  check_active_edge(0, start_items[0], active[0], "restarted in the cycle of a write");
   check_registers(0, 4);
 endtask
 
@@ -332,6 +364,8 @@ endtask
 task automatic test_buffer_limits();
   localparam int COUNT = 5;
   localparam int BLOCKS = 16;
+
+  if (!$test$plusargs("watchdog=")) watchdog_edges = 400_000;
   int init[COUNT];
   int size[COUNT];
   int high[COUNT];
@@ -343,7 +377,7 @@ task automatic test_buffer_limits();
   high = '{'h7FFF_FFFF, 'h7FFF_FFFF, 'h7FFF_FFFF, -1, 'h7FFF_FFFF};
   low = '{'h8000_0000, 'h8000_0000, -1000, 'h8000_0000, -1000};
   reset_block();
-  set_guard(2000);
+  set_guard(30000);
   set_fb_timeout(1500);
   for (int s = 0; s < COUNT; s++) begin
     rate = s == 0 ? 0 : default_rate(s, BLOCKS);
@@ -378,7 +412,7 @@ endtask
 // builds.
 task automatic test_flat_fit();
   localparam int BLOCKS = 8;
-  localparam int FRAMES = 12;
+  localparam int FRAMES = 9;
   frame_record_t record;
   int fitted;
   int mad;
@@ -386,7 +420,7 @@ task automatic test_flat_fit();
   plant_noise = 0.0;
   for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 40;
   reset_block();
-  set_guard(1500);
+  set_guard(30000);
   set_fb_timeout(1000);
   apb_write(REG_DEF_SIGMA, 0);
   config_stream(0, 0, BLOCKS, default_rate(0, BLOCKS), 0, 0, 4, 51, 2, 4);
