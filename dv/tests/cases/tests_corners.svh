@@ -364,13 +364,13 @@ endtask
 task automatic test_buffer_limits();
   localparam int COUNT = 5;
   localparam int BLOCKS = 16;
-
-  if (!$test$plusargs("watchdog=")) watchdog_edges = 400_000;
   int init[COUNT];
   int size[COUNT];
   int high[COUNT];
   int low[COUNT];
   int rate;
+
+  if (!$test$plusargs("watchdog=")) watchdog_edges = 400_000;
 
   init = '{'h7F00_0000, 'h7FF0_0000, 'h8000_0000, 0, -100_000};
   size = '{'h7FFF_FFFE, 'hFFFF_FFFF, 0, 'h7FFF_FFFF, 'h8000_0000};
