@@ -81,14 +81,16 @@ task automatic frame_end_with_ctrl(int s, int data, output apb_command command);
   logic [NUM_STREAMS-1:0] mask;
   apb_command probe;
   longint at;
+  int id;
   apb_access(1'b1, stream_reg(s, OFFSET_CTRL), CTRL_ENABLE, 'hF, probe);
   wait_cycles(2);
   at = cycle + 1 + (probe.accept_cycle - probe.setup_cycle);
   command = apb_post(1'b1, stream_reg(s, OFFSET_CTRL), data, 'hF);
+  id = command.id;
   mask = '0;
   mask[s] = 1'b1;
   send_frame_end(mask, at);
-  wait (apb_completed > command.id);
+  wait (apb_completed > id);
   expect_meeting($sformatf("frame end and CTRL 0x%0h of stream %0d", data, s), fe_last_cycle,
                  command.accept_cycle);
 endtask
@@ -244,10 +246,12 @@ endtask
 task automatic write_guard_at(int value, longint at);
   apb_command probe;
   apb_command command;
+  int id;
   apb_access(1'b1, REG_GUARD_CYCLES, guard_cycles, 'hF, probe);
   wait_until(at - 1 - (probe.accept_cycle - probe.setup_cycle));
   command = apb_post(1'b1, REG_GUARD_CYCLES, value, 'hF);
-  wait (apb_completed > command.id);
+  id = command.id;
+  wait (apb_completed > id);
   guard_cycles = value;
   if (command.accept_cycle != at) begin
     note_mismatch($sformatf("GUARD_CYCLES write accepted @%0d, placed for @%0d",
