@@ -259,10 +259,13 @@ module mrc_fit_checker
   assert property (@(posedge clk) disable iff (!armed) engine_start |-> !engine_busy)
   else $error("mrc_fit_checker: fit started while the engine is busy");
 
+  // A fit keeps the level's sigma when SD = 0, so a stored zero sigma must be
+  // the one the fit started from. The start model waits in back_word_q.
   a_engine_physical :
   assert property (@(posedge clk) disable iff (!armed)
-      engine_done && engine_fitted |-> engine_model.sigma != '0)
-  else $error("mrc_fit_checker: fit stored a zero sigma");
+      engine_done && engine_fitted |->
+          engine_model.sigma != '0 || mrc_fit.back_word_q.model.sigma == '0)
+  else $error("mrc_fit_checker: fit computed and stored a zero sigma");
 
   assign level_write = fit_ctx_req_valid && fit_ctx_req.write && fit_ctx_req.bank == BANK_LEVEL;
 
