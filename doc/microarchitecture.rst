@@ -252,7 +252,10 @@ UNIT=mrc_ledger`` gives 349,003 cells and 57,333.0 um2 for the ledger with
 aging, against 280,721 cells and 47,344.2 um2 for the ledger without aging. In
 both, the worst setup path is the allocation total from the issue input
 (+45.9 ps and +98.4 ps), and no path through the entry flags or the free
-pick is among the five worst.
+pick is among the five worst. Both figures were taken while that path still
+held an adder for a writeback in the cycle before the issue, which a stream
+can never have and which has since been removed. They have not been measured
+again.
 
 ``mrc_fit`` queues one job per stream in ``regs_fe_mask``, in ascending stream
 order, behind earlier masks, and one start job per ``regs_fit_start_valid``.

@@ -580,13 +580,14 @@ run in ``make test``.
 * The ledger's entry properties (offer only free entries, advance the reuse
   count, keep the live set, retire exactly by the specified match rule, offer
   a free entry within two cycles) are proved by induction, for writebacks in
-  any order at least one cycle after the issue.
+  any order at least one cycle after the issue, with entry ages and stale
+  takes driven. So are the entry's life, the stale flags of a flushed stream
+  and the rule that no feedback of a flushed generation counts, and, at one
+  stream, the slot counts.
 * The per-stream balance of in-flight allocations is checked to a bounded
-  depth only, with two streams to depth 16 and one to depth 17, and under
-  two assumptions on entry lifetime (see the README's known issues).
-* The ledger harness drives no entry ages and no stale takes, so no entry
-  dies in the proofs. The entry age and the stale flags are checked only in
-  simulation, by the ledger checker.
+  depth only, with two streams to depth 16 and one to depth 17, with the ages
+  off and under two assumptions on entry lifetime (see the README's known
+  issues).
 
 Coverage
 --------
@@ -899,13 +900,16 @@ sources, half in control lines, and every unit holds a share of rows in
 proportion to its lines of logic. A row is killed when its test fails by a
 checker, a model compare or the testbench's cycle watchdog. A surviving row
 needs a new test or a proof that the fault changes no output of its unit,
-and at most two rows may be waived. ``dv/mutants/README.rst`` gives the draw,
+and at most two rows may be waived. A row that has neither after two
+attempts is listed as known open, reported on every run without failing it,
+and named in the README's known issues. ``dv/mutants/README.rst`` gives the draw,
 the kill rule, each proof with what it rests on, the waivers, the open rows
 and the last run.
 
 The mutants added these checks to the test plan:
 
 * ``commit_sensitivity`` (above), for averages left seeded by a commit;
+* ``port_turns``, for a fixed order of the ports;
 * ``long_fit`` as the named test of two allocator rows, because its 18
   frames reach the sensitivity targets and the fitted frame QP;
 * a context checker assertion that no client touches the padding level words
