@@ -60,16 +60,16 @@ module mrc_stream_ctl
   // the current cycle, so it is run as one cycle. A frame end's wait begins in
   // its own cycle and a state's wait in the cycle after the decision, so a
   // restart decided in the cycle of a GUARD_CYCLES write takes the new value.
-  logic [CYCLES_W-1:0] guard_length;
+  function automatic logic [CYCLES_W-1:0] guard_end(input logic [CYCLES_W-1:0] now,
+                                                     input logic [CYCLES_W-1:0] guard);
+    return now + ((guard == '0) ? CYCLES_W'(1) : guard);
+  endfunction
+
   logic [CYCLES_W-1:0] guard_deadline;
-  logic [CYCLES_W-1:0] state_guard_length;
   logic [CYCLES_W-1:0] state_guard_deadline;
 
-  assign guard_length   = (regs_ctl_guard_cycles == '0) ? CYCLES_W'(1) : regs_ctl_guard_cycles;
-  assign guard_deadline = regs_ctl_now + guard_length;
-  assign state_guard_length = (regs_ctl_guard_cycles_next == '0) ? CYCLES_W'(1) :
-      regs_ctl_guard_cycles_next;
-  assign state_guard_deadline = regs_ctl_now + state_guard_length;
+  assign guard_deadline = guard_end(regs_ctl_now, regs_ctl_guard_cycles);
+  assign state_guard_deadline = guard_end(regs_ctl_now, regs_ctl_guard_cycles_next);
 
   // FRAME-END HANDSHAKE
   // Ready is the synchronized reset itself, a flop output, so that it is high
