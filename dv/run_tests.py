@@ -70,6 +70,24 @@ def judge(log_text, exit_code):
     return None
 
 
+def group_timer(process, timeout):
+    """Start a timer that kills the process and every child of its session after timeout
+    seconds, or return None without a timeout. Once the process has ended, the timer has
+    expired if it is no longer alive."""
+    if not timeout:
+        return None
+
+    def stop():
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    return timer
+
+
 def run_command(words, log_path, timeout=None):
     """Run one command into its log. Returns (exit code or None on time-out, CPU seconds).
 
@@ -82,15 +100,7 @@ def run_command(words, log_path, timeout=None):
         process = subprocess.Popen(words, shell=shell, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
 
-    def stop():
-        try:
-            os.killpg(process.pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
-
-    timer = threading.Timer(timeout, stop) if timeout else None
-    if timer:
-        timer.start()
+    timer = group_timer(process, timeout)
     try:
         _, status, usage = os.wait4(process.pid, 0)
     finally:

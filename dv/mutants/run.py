@@ -1,14 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import os
 import pathlib
 import shlex
 import shutil
-import signal
 import subprocess
 import sys
-import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -16,7 +13,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "mutants"))
 
 from draw import read_table  # noqa: E402
-from run_tests import FAIL_PATTERN, judge, read_test_list  # noqa: E402
+from run_tests import FAIL_PATTERN, group_timer, judge, read_test_list  # noqa: E402
 from schedule import JobSlots, longest_first, read_times, run_in_order  # noqa: E402
 
 # Unit testbenches a row may name as unit/NAME, each run with seed 1.
@@ -174,21 +171,15 @@ def simulate(words, cwd, timeout):
     collector = Collector()
     process = subprocess.Popen(words, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                start_new_session=True)
-    def stop():
-        try:
-            os.killpg(process.pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
-
-    timer = threading.Timer(timeout, stop)
-    timer.start()
+    timer = group_timer(process, timeout)
     try:
         for raw in process.stdout:
             collector.add(raw.decode(errors="replace").rstrip("\n"))
         code = process.wait()
     finally:
-        expired = not timer.is_alive()
-        timer.cancel()
+        expired = timer is not None and not timer.is_alive()
+        if timer:
+            timer.cancel()
     return (None if expired else code), collector.text()
 
 
@@ -279,11 +270,8 @@ def main():
     times = read_times()
     slots = JobSlots()
     needed = {(plan[0], f"{plan[1]}.{plan[2]}"): plan for plan in set(plans.values())}
-    order = []
-    for suite in sorted({key[0] for key in needed}):
-        names = sorted(name for key_suite, name in needed if key_suite == suite)
-        order += [needed[(suite, name)] for name in longest_first(suite, names, times)]
-    order.sort(key=lambda plan: -times.get((plan[0], f"{plan[1]}.{plan[2]}"), float("inf")))
+    order = [needed[key]
+             for key in sorted(needed, key=lambda key: (-times.get(key, float("inf")),) + key)]
     first = {}
     for plan in reversed(order):
         first.setdefault(plan[0], plan)
