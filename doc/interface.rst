@@ -644,19 +644,45 @@ Linear step
 ~~~~~~~~~~~
 
 A linear step fits xi1 and xi2 to the Z of a given sigma (equations 48 and
-49). With the sums over the n entries ``SZ = sum(Z)``, ``SS = sum(S)``,
-``SZZ = sum(Z * Z)`` and ``SZS = sum(Z * S)``:
+49). It uses the sums over the n entries ``SZ = sum(Z)``, ``SS = sum(S)``,
+``SZZ = sum(Z * Z)`` and ``SZS = sum(Z * S)``, the held value h (the level's
+stored ``xi2``), and the fields ``fit_spread`` (k) and ``xi2_share`` (m) of
+``LOOP_CTRL``.
 
 1. ``DET = n * SZZ - SZ * SZ`` and ``NUM = n * SZS - SZ * SS``.
 2. The step is singular if ``DET <= (n * SZZ) >> 10``. Identical Q values
    and statistics give DET = 0, and so does a set of entries whose Z are all
    0.
-3. The step is non-physical if ``NUM <= 0``, which is xi1 at or below zero.
-4. Otherwise ``(qx, sx) = ratio(NUM, DET)``. xi1 is then
-   ``qx * 2^(8 - sx)`` bits per block per unit of sqrt(NM/Q).
-5. ``P = min(scale(qx * SZ, -sx), 2^44)`` and
-   ``xi2 = clamp(floor((SS - P) / n), -2^23, 2^23 - 1)``, in bits per block,
-   s19.4.
+3. The bound on xi2 is ``XMAX = (floor(SS / n) * m) >> 4``.
+4. The step is near-singular if ``DET <= (SZ * SZ) >> k``. Because
+   ``DET / SZ^2`` is the variance of Z over the square of its mean, this is
+   a relative spread of Z of at most 2^(-k/2). Such a step takes
+   ``xi2 = clamp(h, 0, XMAX)`` and fits xi1 alone (step 7).
+5. Otherwise the step is non-physical if ``NUM <= 0``, which is xi1 at or
+   below zero. If not, ``(qx, sx) = ratio(NUM, DET)``,
+   ``P = min(scale(qx * SZ, -sx), 2^44)``, ``x = floor((SS - P) / n)`` and
+   ``xi2 = clamp(x, 0, XMAX)``.
+6. If step 5 left x within [0, XMAX], the step ends with xi1 =
+   ``qx * 2^(8 - sx)`` bits per block per unit of sqrt(NM/Q), and its
+   reciprocal is ``(rq, rs) = ratio(DET, NUM)``. Otherwise it goes on to
+   step 7 with the bounded xi2.
+7. xi1 alone. With ``X = SS - n * xi2``, the step is non-physical if
+   X <= 0. Otherwise ``(qx, sx) = ratio(X, SZ)``, so that the model passes
+   through the mean of the entries, and the reciprocal of xi1 is
+   ``(rq, rs) = ratio(SZ, X)``. xi1 is ``qx * 2^(8 - sx)`` as in step 6,
+   because X / SZ and NUM / DET carry the same scale.
+
+The results of a step that is neither singular nor non-physical are xi2
+(s19.4), ``(qx, sx)`` and ``(rq, rs)``. SZ > 0 in step 7, because SZ = 0
+gives DET = 0.
+
+We hold xi2 when Z hardly varies over the history because the split between
+xi1 and xi2 is then decided by the noise of the frames' bits and by the drift
+of the content, not by the model. A fit that moved both along that valley
+gave models with xi1 near a tenth and xi2 near half of the bits, which
+predicted the level's next frame poorly once its QP moved. The bounds keep
+xi2 a minor part of the bits, as the model's intercept for the bits that do
+not depend on Q (headers and side information), and never negative.
 
 Steps
 ~~~~~
@@ -665,10 +691,11 @@ Let g0 be the level's stored ``sigma``.
 
 1. If n < 2, the fit is singular.
 2. Run a linear step with the Z of g0.
-3. Sigma step (equation 52). With ``(rq, rs) = ratio(DET, NUM)`` of step 2,
-   which is 1/xi1, and the xi2 of step 2, form for each entry
-   ``d = S - xi2``, ``U = sgn(d) * min(scale(|d| * rq, -rs), 2^20 - 1)``
-   (u.12 with sign, (S - xi2)/xi1) and ``T = (U * U) >> 8`` (u.16). Then
+3. Sigma step (equation 52). If step 2 was near-singular, the sigma step is
+   skipped and ``g1 = g0``. Otherwise, with ``(rq, rs)`` and xi2 of step 2,
+   form for each entry ``d = S - xi2``,
+   ``U = sgn(d) * min(scale(|d| * rq, -rs), 2^20 - 1)`` (u.12 with sign,
+   (S - xi2)/xi1) and ``T = (U * U) >> 8`` (u.16). Then
    ``SN = sum((T - B) * A)`` and ``SD = sum(A * A)``.
 
    * If SD = 0, sigma is kept: ``g1 = g0``.
@@ -677,6 +704,7 @@ Let g0 be the level's stored ``sigma``.
      ``g1 = min(scale(qs, 12 - ss), 65535)``. If g1 = 0, the fit is
      non-physical.
 
+   Then ``g1 = clamp(g1, 1024, 16384)``, which is sigma from 0.25 to 4.0.
 4. Run a linear step with the Z of g1.
 
 If any step is singular or non-physical, the level keeps ``sigma``, ``xi2``
@@ -688,6 +716,13 @@ results of step 4 are stored:
 * ``log2_xi1 = clamp(LOG2(qx) - 4096 * sx + 8 * 4096, -2^19, 2^19 - 1)``
   (s7.12);
 * ``fits = min(fits + 1, 31)``.
+
+Sigma weighs sqrt(VOD) against sqrt(MAD), so it only moves the model where
+the two differ from frame to frame, and a noisy history lets sigma and xi1
+trade along a valley of equal fit. The range 0.25 to 4.0 stops that walk
+before one of the two statistics drops out of the model. The clamp also
+applies to a default outside the range once a fit completes. A near-singular
+history cannot tell sigma either, so the step keeps it.
 
 MAD and VOD predictors
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -829,9 +864,20 @@ State
      - s3.12
      - offset of log2 xi1 that the newest history entry asks for, shared by
        all levels
+   * - ``Tmid[l]``
+     - u31
+     - even share of level l's budget in the current HGOP, the centre of the
+       target bound
+   * - ``qprev[l]``
+     - u6
+     - ``frame_qp`` of the last prepared record of level l
+   * - ``qvalid[l]``
+     - 1 bit
+     - ``qprev[l]`` holds a value
 
 The start sets every field to 0 and the anchor to frame 0. The magnitudes stay
-below 2^45, so the fields never wrap. A commit leaves ``xoff`` as it is.
+below 2^45, so the fields never wrap. A commit leaves ``xoff`` as it is, and
+its rate and structure group clears every ``qvalid[l]``.
 
 Model offset
 ~~~~~~~~~~~~
@@ -888,10 +934,10 @@ Preparing record r
    * ``W[l] = w[l] * N_l`` for l = 0 to L;
    * with X = H, for l = 0 to L in turn:
      ``F = sdiv(W[l] * X, W[l] + ... + W[L])``, ``Rem[l] = F``,
-     ``left[l] = N_l`` and ``X = X - F``. Each level thus gets its share of
-     what the lower levels' whole budgets leave, and level L gets the rest
-     exactly;
-   * ``Rem[l] = 0`` and ``left[l] = 0`` for l above L.
+     ``left[l] = N_l``, ``Tmid[l] = clamp(sdiv(F, N_l), 0, 2^31 - 1)`` and
+     ``X = X - F``. Each level thus gets its share of what the lower levels'
+     whole budgets leave, and level L gets the rest exactly;
+   * ``Rem[l] = 0``, ``left[l] = 0`` and ``Tmid[l] = 0`` for l above L.
 
 4. Sensitivity. From the level word of level l, as it is after the fit of
    the same job:
@@ -916,7 +962,20 @@ Preparing record r
      ``w = EXP2_TAB[d & 255] << ((d >> 8) + 8)``, which is
      2^23 * J / J_avg, and ``Tr = floor(R * w / (w + (n - 1) * 2^23))``.
 
-   ``T = min(Tr, 2^31 - 1)``.
+   Then, with ``M = Tmid[l]`` and the field ``target_spread`` (b) of
+   ``LOOP_CTRL``, ``e = (M * b) >> 4`` and
+   ``T = min(clamp(Tr, M - e, M + e), 2^31 - 1)``.
+
+   The bound holds every target of a level within one HGOP between
+   M - e and M + e, so the largest is at most (16 + b) / (16 - b) times the
+   smallest (3 at b = 8). The frames of one level in one HGOP lie close
+   together and are coded alike, so their sensitivities differ little, and
+   a larger spread of the shares comes from the error of the level's model
+   rather than from the content. Without the bound the last frames of a
+   level also took whatever the earlier ones left, down to nothing when
+   they overspent. A target that the bound raises above R drives
+   ``Rem[l]`` below zero, and the difference reaches the next HGOP through
+   P as any other overspend does.
 
 6. Average. If ``seeded[l] = 0``, ``Javg[l] = J`` and ``seeded[l] = 1``.
    Otherwise ``Javg[l] = Javg[l] + ((J - Javg[l]) >> s)`` with s = 0 for
@@ -930,26 +989,51 @@ Preparing record r
    ``lx = clamp(log2_xi1 + xoff, -2^19, 2^19 - 1)`` from the level's
    ``log2_xi1``:
 
-   * if ``TB <= xi2``, ``frame_qp = qp_max``;
-   * else if ``hist_count = 0``, the initial-QP rule below, so only a
-     record prepared before any frame of its level has completed takes it
+   * if ``TB <= xi2``, ``frame_qp = qp_max`` and the steps below are
+     skipped;
+   * else if ``hist_count = 0``, the initial-QP rule below gives q, so only
+     a record prepared before any frame of its level has completed takes it
      (the paper's rule for the first frame of a level, widened by the
      two-frame lead);
-   * else if NP = 0, ``frame_qp = qp_min``;
+   * else if NP = 0, ``q = qp_min``;
    * else, with ``X = TB - xi2``,
      ``lq = LOG2(NP) - 6*4096 - 2 * (LOG2(X) - 4*4096 - lx)``,
-     ``q12 = 6 * lq + 4 * 4096`` and
-     ``frame_qp = clamp(clamp((q12 + 2048) >> 12, 0, 63), qp_min, qp_max)``,
+     ``q12 = 6 * lq + 4 * 4096`` and ``q = clamp((q12 + 2048) >> 12, 0, 63)``,
      which is step 8 of Block QP with the frame's prediction.
+
+   The step limit then applies with the field ``qp_step`` (z) of
+   ``LOOP_CTRL``: if ``qvalid[l]``,
+   ``q = clamp(q, qprev[l] - z, qprev[l] + z)``. Last come the stream's
+   limits, ``frame_qp = clamp(q, qp_min, qp_max)``.
 
    The initial-QP rule (equation 43) is
    ``qp0 = INITQP_QP[n]``, where n is the number of thresholds i (0 to 4) of
    the stream's resolution class with
    ``BITS_PER_FRAME >= INITQP_THRESH[class][i] * N`` (thresholds are bits per
    pixel in u4.8, and a block has 256 pixels), so n = 0 gives
-   ``INITQP_QP[0]``. Then ``frame_qp = qp0`` for level 0 and ``qp0 + l + 1``
-   above it, clamped to ``[qp_min, qp_max]``. Resolution class 3 uses the
-   thresholds of class 2.
+   ``INITQP_QP[0]``. Then ``q = qp0`` for level 0 and ``qp0 + l + 1``
+   above it. Resolution class 3 uses the thresholds of class 2.
+
+   Every record then sets ``qprev[l] = frame_qp`` and ``qvalid[l] = 1``,
+   whichever rule gave its QP.
+
+   The step limit keeps a poor model from swinging a level's QP between
+   neighbouring frames of the level. Such a swing misses the target of both
+   frames, and the history it leaves (two far-apart QPs with the noise of
+   one frame each) drives the next fit further off. The frame-level rate
+   control that the paper builds on, the JVT basic-unit scheme ("Adaptive
+   basic unit layer rate control for JVT", JVT-G012) as carried in the JM
+   reference software, clamps each frame's QP to within a programmable
+   change of the previous frame's QP (``RCMaxQPChange``) after the QP
+   limits, and that change is 4 by default. We take the same 4 as the reset
+   value of ``qp_step``, counted between successive frames of one temporal
+   level because the levels' QPs differ by design. The first record of a
+   level after a start or after a structure change is not limited, because
+   the level has no previous QP under that structure. A change of weights
+   or QP limits keeps ``qprev``, and the limits still apply last, so new
+   limits take effect at once. A target at or below xi2 gives ``qp_max``
+   whatever the step, because the model then cannot reach the target at
+   any QP. A ``qp_step`` of 51 or more never binds.
 
 The record then takes T, ``frame_qp``, the level's ``sigma`` and ``xi2``,
 ``lx`` as its ``log2_xi1``, and ``cprev`` as Frame records lists. Step 4
@@ -1031,6 +1115,12 @@ Global registers
      - RW
      - 32
      - [5:0] QP of gated responses
+   * - 0x0034
+     - ``LOOP_CTRL``
+     - RW
+     - 0x00084404
+     - [5:0] qp_step, [11:8] fit_spread, [15:12] xi2_share, [19:16]
+       target_spread
    * - 0x0040 + 4 * (5c + i)
      - ``INITQP_THRESH[c][i]``
      - RW
@@ -1071,6 +1161,37 @@ Global registers
      - RO
      - 0
      - word bits 32j + 31 to 32j, j = 0 to 7
+
+``LOOP_CTRL`` holds the loop's stability limits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset
+     - meaning
+     - used by
+   * - ``qp_step``
+     - 4
+     - largest change of ``frame_qp`` between successive records of one
+       level
+     - Preparing record r, step 8
+   * - ``fit_spread``
+     - 4
+     - k, a linear step is near-singular at a relative spread of Z of at
+       most 2^(-k/2) (25% at reset)
+     - Linear step, step 4
+   * - ``xi2_share``
+     - 4
+     - m, xi2 at most m/16 of the history's mean bits per block
+     - Linear step, step 3
+   * - ``target_spread``
+     - 8
+     - b, frame targets within b/16 of the level's even share of the HGOP
+     - Preparing record r, step 5
+
+The fields are read by every job and start work while it runs, so firmware
+writes ``LOOP_CTRL`` only while no stream is STARTING or ACTIVE.
 
 The threshold defaults are the paper's (Section V, equation 45): class 0 (QCIF
 and smaller) 77, 102, 128, 154, 179; class 1 (up to CIF) 77, 179, 256, 358,
@@ -1250,8 +1371,9 @@ step 1 of the first record r >= f + 2 that the group waits for:
 * rate and structure (``BITS_PER_FRAME``, G, ``hgops``, N, resolution class
   and ``BUF_SIZE``) at the first record that begins an intra period. That
   record becomes the anchor of the positions, ``hgops_begun`` restarts from 0
-  and every ``seeded[l]`` is cleared, so the next two HGOPs have uniform
-  targets. The buffer drains the new ``BITS_PER_FRAME`` from the frame end of
+  and every ``seeded[l]`` and ``qvalid[l]`` is cleared, so the next two
+  HGOPs have uniform targets and the first record of each level has no step
+  limit. The buffer drains the new ``BITS_PER_FRAME`` from the frame end of
   frame r on and checks overflow against the new ``BUF_SIZE`` for feedback
   accepted after the frame end of frame r - 1.
 
