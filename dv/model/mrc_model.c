@@ -89,6 +89,16 @@ static int64_t reading_signed_word(uint32_t word) { return (int64_t)(int32_t)wor
 
 #define FULLNESS_MAX ((1LL << 31) - 1)
 
+// LOOP_CTRL fields
+#define LOOP_CTRL_MASK 0x000FFF3Fu
+#define LOOP_CTRL_RESET 0x00084404u
+#define SIGMA_LOW 1024
+#define SIGMA_HIGH 16384
+static uint32_t loop_qp_step(void);
+static uint32_t loop_fit_spread(void);
+static uint32_t loop_xi2_share(void);
+static uint32_t loop_target_spread(void);
+
 // A committed configuration is checked like a started one.
 typedef struct {
   uint32_t port, res_class, gop_log2, qp_min, qp_max, buf_step;
@@ -168,6 +178,9 @@ typedef struct {
   uint64_t anchor;
   int64_t xoff;                       // s3.12
   double twin_xoff;                   // log2 of the twin's xi1 factor
+  int64_t even[NUM_LEVELS];           // Tmid
+  uint32_t qp_prev[NUM_LEVELS];       // qprev
+  int qp_valid[NUM_LEVELS];           // qvalid
 } budget_state;
 
 typedef struct {
@@ -227,7 +240,7 @@ typedef struct {
 
 typedef struct {
   uint32_t guard_cycles, fb_timeout;
-  uint32_t mad_max, vod_max, p0_max, block_cap, fallback_qp;
+  uint32_t mad_max, vod_max, p0_max, block_cap, fallback_qp, loop_ctrl;
   uint32_t initqp_thresh[NUM_CLASSES][NUM_THRESHOLDS];
   uint32_t initqp_qp[NUM_THRESHOLDS + 1];
   uint32_t def_sigma[NUM_LEVELS], def_xi2[NUM_LEVELS], def_log2_xi1[NUM_LEVELS];
@@ -253,6 +266,11 @@ static struct {
 
 // HELPERS
 static int msb64(uint64_t x) { return 63 - __builtin_clzll(x); }
+
+static uint32_t loop_qp_step(void) { return model.regs.loop_ctrl & 0x3F; }
+static uint32_t loop_fit_spread(void) { return (model.regs.loop_ctrl >> 8) & 0xF; }
+static uint32_t loop_xi2_share(void) { return (model.regs.loop_ctrl >> 12) & 0xF; }
+static uint32_t loop_target_spread(void) { return (model.regs.loop_ctrl >> 16) & 0xF; }
 
 static int64_t shift_right_floor(int64_t x, int s) {
   if (s >= 63) return x < 0 ? -1 : 0;
@@ -544,8 +562,10 @@ static int twin_points(const level_state* lv, twin_point points[]) {
   return count;
 }
 
-static int twin_fit_xi(const twin_point points[], int count, double sigma, double* xi1,
-                       double* xi2) {
+// A history whose Z hardly varies cannot split xi1 from xi2, so the twin
+// keeps xi2 and fits xi1 through the mean, as the bit-exact fit does.
+static int twin_fit_xi(const twin_point points[], int count, double sigma, double held,
+                       double* xi1, double* xi2, int* near_singular) {
   double sum_s = 0, sum_z = 0, sum_sz = 0, sum_zz = 0;
   for (int i = 0; i < count; i++) {
     const twin_point* p = &points[i];
@@ -556,9 +576,19 @@ static int twin_fit_xi(const twin_point points[], int count, double sigma, doubl
     sum_zz += z * z;
   }
   double det = count * sum_zz - sum_z * sum_z;
+  double bound = (sum_s / count) * loop_xi2_share() / 16.0;
   if (!(det > 1e-9 * count * sum_zz)) return 0;
-  *xi1 = (count * sum_sz - sum_s * sum_z) / det;
-  *xi2 = (sum_s - *xi1 * sum_z) / count;
+  *near_singular = det <= sum_z * sum_z / (double)(1u << loop_fit_spread());
+  if (*near_singular) {
+    *xi2 = fmin(fmax(held, 0.0), bound);
+  } else {
+    *xi1 = (count * sum_sz - sum_s * sum_z) / det;
+    if (!(*xi1 > 0)) return 0;
+    *xi2 = (sum_s - *xi1 * sum_z) / count;
+    if (*xi2 >= 0 && *xi2 <= bound) return 1;
+    *xi2 = fmin(fmax(*xi2, 0.0), bound);
+  }
+  *xi1 = (sum_s - count * *xi2) / sum_z;
   return *xi1 > 0;
 }
 
@@ -578,11 +608,13 @@ static void twin_fit(level_state* lv) {
   twin_point points[HISTORY_DEPTH];
   int count = twin_points(lv, points);
   double sigma = lv->twin_sigma, xi1, xi2;
+  int near_singular;
   if (count < 2) return;
-  if (!twin_fit_xi(points, count, sigma, &xi1, &xi2)) return;
-  twin_fit_sigma(points, count, xi1, xi2, &sigma);
+  if (!twin_fit_xi(points, count, sigma, lv->twin_xi2, &xi1, &xi2, &near_singular)) return;
+  if (!near_singular) twin_fit_sigma(points, count, xi1, xi2, &sigma);
   if (!(sigma > 0)) return;
-  if (!twin_fit_xi(points, count, sigma, &xi1, &xi2)) return;
+  sigma = fmin(fmax(sigma, SIGMA_LOW / 4096.0), SIGMA_HIGH / 4096.0);
+  if (!twin_fit_xi(points, count, sigma, lv->twin_xi2, &xi1, &xi2, &near_singular)) return;
   lv->twin_sigma = sigma;
   lv->twin_xi1 = xi1;
   lv->twin_xi2 = xi2;
@@ -602,7 +634,7 @@ static void twin_model_offset(stream_state* s, const level_state* lv) {
 }
 
 // FRAME RECORDS
-static uint32_t initial_frame_qp(const stream_config* cfg, uint32_t level) {
+static int64_t initial_frame_qp(const stream_config* cfg, uint32_t level) {
   const global_regs* regs = &model.regs;
   uint32_t res_class = reading_resolution_class(cfg->res_class);
   int met = 0;
@@ -610,8 +642,7 @@ static uint32_t initial_frame_qp(const stream_config* cfg, uint32_t level) {
     if ((uint64_t)cfg->bits_per_frame >= (uint64_t)regs->initqp_thresh[res_class][i] * cfg->blocks)
       met++;
   int64_t qp0 = regs->initqp_qp[met];
-  int64_t frame_qp = level == 0 ? qp0 : qp0 + level + 1;
-  return (uint32_t)clamp64(frame_qp, cfg->qp_min, cfg->qp_max);
+  return level == 0 ? qp0 : qp0 + level + 1;
 }
 
 static void prepare_record(stream_state* s, uint64_t record, long long cycle);
@@ -845,6 +876,7 @@ static void apply_rate(stream_state* s, uint64_t frame) {
   s->budget.anchor = frame;
   s->budget.hgops_begun = 0;
   memset(s->budget.seeded, 0, sizeof(s->budget.seeded));
+  memset(s->budget.qp_valid, 0, sizeof(s->budget.qp_valid));
   s->commit_rate_done = 1;
 }
 
@@ -1120,8 +1152,9 @@ typedef struct {
 } fit_entry;
 
 typedef struct {
-  int64_t det, num, xi2;
-  ratio_value xi1;
+  int near_singular;
+  int64_t xi2;
+  ratio_value xi1, inverse;
 } linear_fit;
 
 static int64_t floor_div(int64_t a, int64_t b) {
@@ -1166,7 +1199,8 @@ static int64_t fit_regressor(const fit_entry* entry, uint32_t sigma) {
   return (int64_t)isqrt64((uint64_t)w << 8);
 }
 
-static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, linear_fit* out) {
+static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, int64_t held,
+                           linear_fit* out) {
   int64_t sz = 0, ss = 0, szz = 0, szs = 0;
   for (int i = 0; i < n; i++) {
     int64_t z = fit_regressor(&entries[i], sigma);
@@ -1175,24 +1209,42 @@ static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, lin
     szz += z * z;
     szs += z * entries[i].s;
   }
-  out->det = n * szz - sz * sz;
-  out->num = n * szs - sz * ss;
-  if (out->det <= ((n * szz) >> 10)) return FIT_SINGULAR;
-  if (out->num <= 0) return FIT_NON_PHYSICAL;
-  out->xi1 = step6_ratio(out->num, out->det);
-  int64_t p = scale_bounded(out->xi1.q * sz, -out->xi1.s, FIT_BOUND);
-  out->xi2 = clamp64(floor_div(ss - p, n), -(1LL << 23), (1LL << 23) - 1);
+  int64_t det = n * szz - sz * sz;
+  int64_t num = n * szs - sz * ss;
+  if (det <= ((n * szz) >> 10)) return FIT_SINGULAR;
+  int64_t bound = (floor_div(ss, n) * (int64_t)loop_xi2_share()) >> 4;
+
+  out->near_singular = det <= ((sz * sz) >> loop_fit_spread());
+  if (out->near_singular) {
+    out->xi2 = clamp64(held, 0, bound);
+  } else {
+    if (num <= 0) return FIT_NON_PHYSICAL;
+    out->xi1 = step6_ratio(num, det);
+    int64_t p = scale_bounded(out->xi1.q * sz, -out->xi1.s, FIT_BOUND);
+    int64_t x = floor_div(ss - p, n);
+    out->xi2 = clamp64(x, 0, bound);
+    if (x == out->xi2) {
+      out->inverse = step6_ratio(det, num);
+      return FIT_OK;
+    }
+  }
+
+  // xi1 alone
+  int64_t rest = ss - n * out->xi2;
+  if (rest <= 0) return FIT_NON_PHYSICAL;
+  out->xi1 = step6_ratio(rest, sz);
+  out->inverse = step6_ratio(sz, rest);
   return FIT_OK;
 }
 
 static int fit_sigma_step(const fit_entry entries[], int n, const linear_fit* first,
                           uint32_t g0, uint32_t* g1) {
-  ratio_value inverse = step6_ratio(first->det, first->num);
   int64_t sn = 0, sd = 0;
   for (int i = 0; i < n; i++) {
     int64_t d = entries[i].s - first->xi2;
     int64_t magnitude = d < 0 ? -d : d;
-    int64_t u = sign_of(d) * scale_bounded(magnitude * inverse.q, -inverse.s, (1LL << 20) - 1);
+    int64_t u = sign_of(d) *
+                scale_bounded(magnitude * first->inverse.q, -first->inverse.s, (1LL << 20) - 1);
     int64_t t = (u * u) >> 8;
     sn += (t - entries[i].b) * entries[i].a;
     sd += entries[i].a * entries[i].a;
@@ -1210,14 +1262,17 @@ static int fit_sigma_step(const fit_entry entries[], int n, const linear_fit* fi
 static int fit_model(level_state* lv) {
   fit_entry entries[HISTORY_DEPTH];
   linear_fit first, last;
-  uint32_t g0 = lv->sigma, g1 = 0;
+  uint32_t g0 = lv->sigma, g1 = g0;
   int n = fit_entries(lv, entries);
   int result;
 
   if (n < 2) return FIT_SINGULAR;
-  result = fit_linear_step(entries, n, g0, &first);
-  if (result == FIT_OK) result = fit_sigma_step(entries, n, &first, g0, &g1);
-  if (result == FIT_OK) result = fit_linear_step(entries, n, g1, &last);
+  result = fit_linear_step(entries, n, g0, lv->xi2, &first);
+  if (result == FIT_OK && !first.near_singular)
+    result = fit_sigma_step(entries, n, &first, g0, &g1);
+  if (result != FIT_OK) return result;
+  g1 = (uint32_t)clamp64(g1, SIGMA_LOW, SIGMA_HIGH);
+  result = fit_linear_step(entries, n, g1, lv->xi2, &last);
   if (result != FIT_OK) return result;
 
   lv->sigma = g1;
@@ -1329,6 +1384,7 @@ static void alloc_step3_hgop(stream_state* s, uint32_t hgop) {
     if (l > top) {
       b->remaining[l] = 0;
       b->left[l] = 0;
+      b->even[l] = 0;
       continue;
     }
     int64_t total = 0;
@@ -1336,6 +1392,7 @@ static void alloc_step3_hgop(stream_state* s, uint32_t hgop) {
     weight[l] = share[l] * left_over / total;
     b->remaining[l] = weight[l];
     b->left[l] = frames_of_level(top, l);
+    b->even[l] = clamp64(weight[l] / (int64_t)frames_of_level(top, l), 0, (1LL << 31) - 1);
     left_over -= weight[l];
   }
 }
@@ -1364,7 +1421,9 @@ static int64_t alloc_step5_target(const budget_state* b, uint32_t level, int64_t
     unsigned __int128 product = (unsigned __int128)remaining * (uint64_t)w;
     target = (int64_t)(product / (uint64_t)(w + (frames - 1) * (1LL << 23)));
   }
-  return min64(target, (1LL << 31) - 1);
+  int64_t even = b->even[level];
+  int64_t spread = (even * (int64_t)loop_target_spread()) >> 4;
+  return min64(clamp64(target, even - spread, even + spread), (1LL << 31) - 1);
 }
 
 static void alloc_step6_average(budget_state* b, uint32_t level, int64_t sensitivity) {
@@ -1385,19 +1444,38 @@ static void alloc_step7_provisional_charge(budget_state* b, uint32_t level, uint
   b->pending_target[record & 1] = target;
 }
 
-static uint32_t alloc_step8_frame_qp(const stream_state* s, const level_state* lv, uint32_t level,
+static uint32_t alloc_step8_frame_qp(stream_state* s, const level_state* lv, uint32_t level,
                                      int64_t target, int64_t numerator) {
   const stream_config* cfg = &s->cfg;
+  budget_state* b = &s->budget;
   int64_t per_block = 16 * target / cfg->blocks;
-  if (per_block <= lv->xi2) return cfg->qp_max;
-  if (lv->history_count == 0) return initial_frame_qp(cfg, level);
-  if (numerator == 0) return cfg->qp_min;
-  int64_t x = per_block - lv->xi2;
-  int64_t lq = log2_fixed((uint64_t)numerator) - 6 * 4096 -
-               2 * (log2_fixed((uint64_t)x) - 4 * 4096 - offset_log2_xi1(&s->budget, lv));
-  int64_t q12 = 6 * lq + 4 * 4096;
-  int64_t qp = clamp64(shift_right_floor(q12 + 2048, 12), 0, 63);
-  return (uint32_t)clamp64(qp, cfg->qp_min, cfg->qp_max);
+  int64_t qp;
+  uint32_t frame_qp;
+
+  if (per_block <= lv->xi2) {
+    frame_qp = cfg->qp_max;
+  } else {
+    if (lv->history_count == 0) {
+      qp = initial_frame_qp(cfg, level);
+    } else if (numerator == 0) {
+      qp = cfg->qp_min;
+    } else {
+      int64_t x = per_block - lv->xi2;
+      int64_t lq = log2_fixed((uint64_t)numerator) - 6 * 4096 -
+                   2 * (log2_fixed((uint64_t)x) - 4 * 4096 - offset_log2_xi1(b, lv));
+      int64_t q12 = 6 * lq + 4 * 4096;
+      qp = clamp64(shift_right_floor(q12 + 2048, 12), 0, 63);
+    }
+    if (b->qp_valid[level]) {
+      int64_t step = loop_qp_step();
+      qp = clamp64(qp, (int64_t)b->qp_prev[level] - step, (int64_t)b->qp_prev[level] + step);
+    }
+    frame_qp = (uint32_t)clamp64(qp, cfg->qp_min, cfg->qp_max);
+  }
+
+  b->qp_prev[level] = frame_qp;
+  b->qp_valid[level] = 1;
+  return frame_qp;
 }
 
 static void prepare_record(stream_state* s, uint64_t record, long long cycle) {
@@ -1739,6 +1817,7 @@ static int global_write(int addr, uint32_t data, int strb, long long cycle) {
     case 0x0028: regs->p0_max = merge_write(regs->p0_max, data, strb, 0xFF); return 0;
     case 0x002C: regs->block_cap = merge_write(regs->block_cap, data, strb, 0xFF); return 0;
     case 0x0030: regs->fallback_qp = merge_write(regs->fallback_qp, data, strb, 0x3F); return 0;
+    case 0x0034: regs->loop_ctrl = merge_write(regs->loop_ctrl, data, strb, LOOP_CTRL_MASK); return 0;
     case 0x0100:
       regs->ctx_dbg_addr = merge_write(regs->ctx_dbg_addr, data, strb, 0x70001FFF);
       regs->ctx_dbg_used = 1;
@@ -1789,6 +1868,7 @@ static int global_read(int addr, long long cycle, uint32_t* data, uint32_t* mask
     case 0x0028: *data = regs->p0_max; return 0;
     case 0x002C: *data = regs->block_cap; return 0;
     case 0x0030: *data = regs->fallback_qp; return 0;
+    case 0x0034: *data = regs->loop_ctrl; return 0;
     case 0x0100: *data = regs->ctx_dbg_addr; return 0;
     case 0x0104: *data = 0; *mask = regs->ctx_dbg_used ? ~1u : 0xFFFFFFFFu; return 0;
     default: break;
@@ -1969,6 +2049,7 @@ static void reset_globals(void) {
   regs->p0_max = 0xFF;
   regs->block_cap = 4;
   regs->fallback_qp = 32;
+  regs->loop_ctrl = LOOP_CTRL_RESET;
   memcpy(regs->initqp_thresh, thresholds, sizeof(thresholds));
   memcpy(regs->initqp_qp, initial_qp, sizeof(initial_qp));
   for (int l = 0; l < NUM_LEVELS; l++) {

@@ -126,6 +126,7 @@ static void test_register_map(void) {
   expect_read(10, 0x0024, 0xFFFFFF, 0xFFFFFFFFu);
   expect_read(12, 0x002C, 4, 0xFFFFFFFFu);
   expect_read(14, 0x0030, 32, 0xFFFFFFFFu);
+  expect_read(15, 0x0034, 0x00084404u, 0xFFFFFFFFu);
   expect_read(16, 0x0040 + 4 * 7, 256, 0xFFFFFFFFu);
   expect_read(18, 0x0040 + 4 * 14, 768, 0xFFFFFFFFu);
   expect_read(20, 0x0080 + 4 * 3, 25, 0xFFFFFFFFu);
@@ -137,7 +138,7 @@ static void test_register_map(void) {
   expect_read(32, stream_addr(7, 0x40), 0, 0xFFFFFFFFu);
   expect_read(34, stream_addr(7, 0x00), 0, 0xF0C0C080u);
 
-  const int unmapped[] = {0x0004, 0x000C, 0x0034, 0x007C, 0x0098, 0x00AC, 0x00F0, 0x0108,
+  const int unmapped[] = {0x0004, 0x000C, 0x0038, 0x007C, 0x0098, 0x00AC, 0x00F0, 0x0108,
                           0x0140, 0x1FFC, stream_addr(63, 0x24), stream_addr(0, 0x5C),
                           stream_addr(0, 0x70), 0x4000, 0xFFFC};
   for (unsigned i = 0; i < sizeof(unmapped) / sizeof(unmapped[0]); i++) {
@@ -156,6 +157,8 @@ static void test_register_map(void) {
   expect_read(118, 0x0018, 0x75FF, 0xFFFFFFFFu);
   expect("masked write", mrcm_apb_write(120, 0x0024, -1, 0xF), 0);
   expect_read(122, 0x0024, 0xFFFFFF, 0xFFFFFFFFu);
+  expect("loop limits write", mrcm_apb_write(123, 0x0034, -1, 0xF), 0);
+  expect_read(123, 0x0034, 0x000FFF3Fu, 0xFFFFFFFFu);
   expect("address bits 1:0", mrcm_apb_write(124, 0x0031, 7, 0xF), 0);
   expect_read(126, 0x0032, 7, 0xFFFFFFFFu);
   expect("partial shadow", mrcm_apb_write(128, stream_addr(7, 0x04), 0x3F03FFFF, 0x3), 0);
@@ -678,8 +681,8 @@ static void test_twin(void) {
 // MODEL FIT
 // Entries are {bits_avg, qp_avg, mad_avg, vod_avg}. The expected values were
 // worked through the steps of the specification with a calculator.
-static void fit_case_from(const char* name, uint32_t g0, const uint32_t rows[][4], int count,
-                          uint32_t sigma, int64_t xi2, int64_t log2_xi1, uint32_t fits,
+static void fit_case_held(const char* name, uint32_t g0, int64_t held, const uint32_t rows[][4],
+                          int count, uint32_t sigma, int64_t xi2, int64_t log2_xi1, uint32_t fits,
                           uint32_t mad_pred, uint32_t vod_pred) {
   stream_state* s = &model.streams[0];
   level_state* lv = &s->levels[0];
@@ -688,7 +691,7 @@ static void fit_case_from(const char* name, uint32_t g0, const uint32_t rows[][4
   memset(lv, 0, sizeof(*lv));
   memset(&lf, 0, sizeof(lf));
   lv->sigma = g0;
-  lv->xi2 = 0;
+  lv->xi2 = held;
   lv->log2_xi1 = 0x7000;
   for (int i = 0; i < count; i++) put_history(lv, rows[i][0], rows[i][1], rows[i][2], rows[i][3]);
   fit_level(s, lv, &lf, 0);
@@ -700,12 +703,19 @@ static void fit_case_from(const char* name, uint32_t g0, const uint32_t rows[][4
   expect(what, lv->log2_xi1, log2_xi1);
   snprintf(what, sizeof(what), "%s fits", name);
   expect(what, lv->fits, fits);
+  if (mad_pred == ~0u) return;
   snprintf(what, sizeof(what), "%s mad_pred", name);
   expect(what, lv->mad_pred, mad_pred);
   snprintf(what, sizeof(what), "%s vod_pred", name);
   expect(what, lv->vod_pred, vod_pred);
   snprintf(what, sizeof(what), "%s qp_last", name);
   expect(what, lv->qp_last, rows[count - 1][1]);
+}
+
+static void fit_case_from(const char* name, uint32_t g0, const uint32_t rows[][4], int count,
+                          uint32_t sigma, int64_t xi2, int64_t log2_xi1, uint32_t fits,
+                          uint32_t mad_pred, uint32_t vod_pred) {
+  fit_case_held(name, g0, 0, rows, count, sigma, xi2, log2_xi1, fits, mad_pred, vod_pred);
 }
 
 static void fit_case(const char* name, const uint32_t rows[][4], int count, uint32_t sigma,
@@ -720,17 +730,26 @@ static void test_fit(void) {
 
   // QP 4, 10, 12.5 and 16 give A = 524288, 524288, 306575 and 524288 (the
   // third from e = -2, m = 149, E = 49052). Step 2 with sigma 1.0 has
-  // Z = 14188, 12952, 10482, 12952, DET = 28991628, NUM = 4324600 and
-  // xi2 = -811. The sigma step has SN = 926036030026 and SD = 918621951457,
-  // so g1 = 4129. Step 4 ends at qx = 2430, sx = 14, xi2 = -806, and
-  // log2_xi1 = 46052 - 57344 + 32768. The MAD predictor has NP = 200448,
-  // DP = 41472 and K = 10439, so (1680 + 10439) / 3 = 4039. The VOD
-  // prediction is -1064 and clamps to 0.
+  // Z = 14188, 12952, 10482, 12952, SZ = 50574 and DET = 28991628, below
+  // SZ^2 >> 4, so the history is near-singular. xi2 stays at 0, X = 4300,
+  // ratio(4300, 50574) = (2786, 15) and log2_xi1 = 43870 - 61440 + 32768.
+  // Sigma is kept. The MAD predictor has NP = 200448, DP = 41472 and
+  // K = 10439, so (1680 + 10439) / 3 = 4039. The VOD prediction is -1064 and
+  // clamps to 0.
   static const uint32_t fitted[4][4] = {{1600, 64, 256, 1024},
                                          {1100, 160, 256, 4096},
                                          {900, 200, 400, 2500},
                                          {700, 256, 1024, 16384}};
-  fit_case("fitted", fitted, 4, 4129, -806, 21476, 1, 4039, 0);
+  fit_case("near-singular", fitted, 4, 4096, 0, 18198, 1, 4039, 0);
+
+  // With fit_spread 15 and xi2_share 15 the same history is fitted in full.
+  // Step 2 gives xi2 = -811, which the bound lifts to 0, so xi1 comes from
+  // X = 4300 alone, and the sigma step with (rq, rs) = ratio(50574, 4300)
+  // gives g1 = 4583. Step 4 has SZ = 52766, xi2 = -806 lifted to 0 again,
+  // and ratio(4300, 52766) = (2670, 15).
+  model.regs.loop_ctrl = 0x0008FF04u;
+  fit_case("xi2 at zero", fitted, 4, 4583, 0, 17938, 1, 4039, 0);
+  model.regs.loop_ctrl = 0x00084404u;
 
   // Identical Q and statistics give DET = 0, and the predictors DP = 0.
   static const uint32_t identical[3][4] = {
@@ -744,13 +763,39 @@ static void test_fit(void) {
   static const uint32_t reversed[2][4] = {{400, 64, 256, 1024}, {1600, 256, 300, 2000}};
   fit_case("non-physical", reversed, 2, 4096, 0, 0x7000, 0, 300, 2000);
 
-  // VOD 0 in every entry gives A = 0 and SD = 0, so g1 = g0 even at g0 = 0 and
-  // the fit is stored. B = 131072, 65536 and 262144 give Z = 5792, 4096 and
-  // 8192, DET = 25413632 and NUM = 8672000, so qx = 2795, sx = 13, xi2 = -390
-  // and log2_xi1 = 46887 - 53248 + 32768. The MAD predictor has DP = 0.
+  // VOD 0 in every entry gives A = 0 and SD = 0, so g1 = g0. B = 131072, 65536
+  // and 262144 give Z = 5792, 4096 and 8192, SZ = 18080, DET = 25413632 and
+  // NUM = 8672000, a relative spread above 25%. Step 4 has xi2 = -390, lifted
+  // to 0, so X = 5000, ratio(5000, 18080) = (4530, 14) and
+  // log2_xi1 = 49769 - 57344 + 32768. At g0 = 0 the sigma bound stores 1024.
   static const uint32_t flat[3][4] = {{1600, 160, 256, 0}, {1000, 256, 256, 0}, {2400, 160, 1024, 0}};
-  fit_case_from("flat at sigma 0", 0, flat, 3, 0, -390, 26407, 1, 1024, 0);
-  fit_case_from("flat at sigma 1.0", 4096, flat, 3, 4096, -390, 26407, 1, 1024, 0);
+  fit_case_from("sigma at its lower bound", 0, flat, 3, 1024, 0, 25169, 1, 1024, 0);
+  fit_case_from("flat at sigma 1.0", 4096, flat, 3, 4096, 0, 25169, 1, 1024, 0);
+
+  // Bits of 100 * sqrt(NM / Q) + 8 at QP 20, 28, 36 and 44 with MAD 16 and
+  // VOD 256 (NM = 20): the spread of Z is wide, xi2 = 128 lies within
+  // [0, XMAX = 436], and the fit returns sigma 4095, xi2 8.0 and
+  // log2_xi1 = LOG2(6403) - 57344 + 32768, xi1 = 100.0.
+  static const uint32_t wide[4][4] = {
+      {2968, 320, 256, 4096}, {1917, 448, 256, 4096}, {1255, 576, 256, 4096}, {838, 704, 256, 4096}};
+  fit_case_held("full fit", 4096, 0, wide, 4, 4095, 128, 27213, 1, ~0u, 0);
+
+  // Bits of 20 * sqrt(NM / Q) + 60 at the same QPs: xi2 would be near 60 bits
+  // of a mean of 80, and is bounded at XMAX = (4 * 1283) >> 4 = 320. Step 2
+  // refits xi1 through the mean, the sigma step gives 2004, and step 4 ends
+  // with X = 3853, ratio(3853, 12720) = (4962, 14).
+  static const uint32_t high[4][4] = {
+      {1528, 320, 256, 4096}, {1318, 448, 256, 4096}, {1185, 576, 256, 4096}, {1102, 704, 256, 4096}};
+  fit_case_held("xi2 at its upper bound", 4096, 0, high, 4, 2004, 320, 25707, 1, ~0u, 0);
+
+  // QP 28, 32, 30 and 34 spread Z by about 13%: near-singular. The held xi2
+  // is taken as it is (80), clamped to XMAX = 411 (from 2000) or to 0 (from
+  // -50), and xi1 = (SS - 4 * xi2) / SZ with SZ = 15526.
+  static const uint32_t narrow[4][4] = {
+      {1917, 448, 256, 4096}, {1548, 512, 256, 4096}, {1722, 480, 256, 4096}, {1393, 544, 256, 4096}};
+  fit_case_held("held xi2", 4096, 80, narrow, 4, 4096, 80, 27388, 1, ~0u, 0);
+  fit_case_held("held xi2 above its bound", 4096, 2000, narrow, 4, 4096, 411, 25986, 1, ~0u, 0);
+  fit_case_held("held xi2 below zero", 4096, -50, narrow, 4, 4096, 0, 27682, 1, ~0u, 0);
   end_case();
 }
 
@@ -797,7 +842,21 @@ static void test_allocation(void) {
   hgop_case(3, -301, 0, g8_negative);
   hgop_case(4, 32000, 0, g16);
 
-  // Step 5 against J - Javg of 1.0, -1.0, 0.5 and the clamp at 2047.
+  // Tmid is sdiv(F, N_l): 2666, 667 and 333 at G = 4, 1600 for each of the
+  // eight frames of level 4 at G = 16.
+  {
+    stream_state* s = &model.streams[1];
+    static const int64_t g4_even[NUM_LEVELS] = {2666, 667, 333, 0, 0};
+    hgop_case(2, 8000, 0, g4);
+    for (int l = 0; l < NUM_LEVELS; l++) expect("Tmid at G = 4", s->budget.even[l], g4_even[l]);
+    hgop_case(4, 32000, 0, g16);
+    expect("Tmid of level 4 at G = 16", s->budget.even[4], 400);
+    hgop_case(3, -301, 0, g8_negative);
+    expect("Tmid of a negative budget", s->budget.even[0], 0);
+  }
+
+  // Step 5 against J - Javg of 1.0, -1.0, 0.5 and the clamp at 2047, with
+  // Tmid = 500 and target_spread 8, so targets lie in [250, 750].
   budget_state b;
   memset(&b, 0, sizeof(b));
   b.hgops_begun = 3;
@@ -805,15 +864,26 @@ static void test_allocation(void) {
   b.remaining[2] = 1000;
   b.left[2] = 2;
   b.javg[2] = -1000;
+  b.even[2] = 500;
   expect("target at J / Javg = 2", alloc_step5_target(&b, 2, -744), 666);
   expect("target at J / Javg = 1/2", alloc_step5_target(&b, 2, -1256), 333);
   expect("target at J / Javg = 1.41", alloc_step5_target(&b, 2, -872), 585);
-  expect("target at the clamp", alloc_step5_target(&b, 2, 9000), 996);
+  expect("share at the upper bound", alloc_step5_target(&b, 2, 9000), 750);
+  expect("share at the lower bound", alloc_step5_target(&b, 2, -9000), 250);
   b.hgops_begun = 2;
   expect("uniform target in the second HGOP", alloc_step5_target(&b, 2, -744), 500);
   b.hgops_begun = 3;
   b.remaining[2] = -5;
-  expect("target of a spent level", alloc_step5_target(&b, 2, -744), 0);
+  expect("target of a spent level at the lower bound", alloc_step5_target(&b, 2, -744), 250);
+  model.regs.loop_ctrl = 0x00004404u;
+  expect("target of a spent level at spread 0", alloc_step5_target(&b, 2, -744), 500);
+  b.even[2] = 0;
+  expect("target at Tmid 0", alloc_step5_target(&b, 2, 9000), 0);
+  model.regs.loop_ctrl = 0x000F4404u;
+  b.even[2] = 1001;
+  b.remaining[2] = 100000;
+  expect("share at spread 15", alloc_step5_target(&b, 2, 9000), 1001 + 938);
+  model.regs.loop_ctrl = 0x00084404u;
 
   // Sensitivity and frame QP: NP = 768, LOG2(768) = 39260, QP 28 gives
   // lq = 16384, so J = ((1700 >> 1) - 28672) >> 4 = -1739. With T = 12000 over
@@ -836,13 +906,54 @@ static void test_allocation(void) {
     s->cfg.qp_max = 45;
     expect("sensitivity", alloc_step4_sensitivity(lv, &numerator), -1739);
     expect("predicted numerator", numerator, 768);
+    memset(&s->budget, 0, sizeof(s->budget));
     expect("frame QP from the model", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    expect("qprev after a record", s->budget.qp_prev[1], 27);
+    expect("qvalid after a record", s->budget.qp_valid[1], 1);
     lv->xi2 = 1920;
     expect("frame QP at xi2", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 45);
+    expect("qprev after the xi2 rule", s->budget.qp_prev[1], 45);
     lv->xi2 = 1919;
     expect("frame QP above xi2", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 51 - 6);
     lv->xi2 = 0;
+    s->budget.qp_valid[1] = 0;
     expect("frame QP with a zero numerator", alloc_step8_frame_qp(s, lv, 1, 12000, 0), 10);
+
+    // Step limit 4 around qprev: the model's 27 from 35 down to 31, from 19
+    // up to 23, and from 31 or 23 within reach. Other levels are apart.
+    s->budget.qp_prev[1] = 35;
+    expect("frame QP step down at the limit", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 31);
+    expect("frame QP within the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    s->budget.qp_prev[1] = 19;
+    expect("frame QP step up at the limit", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 23);
+    s->budget.qp_prev[1] = 23;
+    expect("frame QP at the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    s->budget.qp_prev[2] = 50;
+    s->budget.qp_valid[2] = 1;
+    expect("first frame of level 3", alloc_step8_frame_qp(s, lv, 3, 12000, numerator), 27);
+    expect("level 2 untouched", s->budget.qp_prev[2], 50);
+
+    // The stream's limits come after the step: qprev 8 below qp_min 10.
+    s->budget.qp_prev[1] = 8;
+    s->cfg.qp_min = 15;
+    expect("QP limit after the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 15);
+    s->cfg.qp_min = 10;
+    s->budget.qp_prev[1] = 2;
+    expect("step from 2 up to 6, then qp_min", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 10);
+
+    // qp_step 0 holds the level's QP, and 51 never binds.
+    model.regs.loop_ctrl = 0x00084400u;
+    s->budget.qp_prev[1] = 40;
+    expect("frame QP at step 0", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 40);
+    model.regs.loop_ctrl = 0x00084433u;
+    expect("frame QP at step 51", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    model.regs.loop_ctrl = 0x00084404u;
+
+    // The xi2 rule ignores the step: qprev 20, target at xi2.
+    s->budget.qp_prev[1] = 20;
+    lv->xi2 = 1920;
+    expect("xi2 rule beyond the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 45);
+    lv->xi2 = 0;
   }
 
   // Model offset. One entry at QP 4 (Q = 1) with MAD and VOD of 1.0 gives
@@ -874,6 +985,7 @@ static void test_allocation(void) {
     s->cfg.blocks = 100;
     s->cfg.qp_min = 10;
     s->cfg.qp_max = 45;
+    s->budget.qp_valid[1] = 0;
     expect("frame QP with the offset", alloc_step8_frame_qp(s, lv, 1, 12000, 768), 28);
     s->budget.xoff = -4 * 4096;
     lv->log2_xi1 = -(1 << 19) + 100;
@@ -886,8 +998,9 @@ static void test_allocation(void) {
   // 4 opens the second HGOP with H = P = 4366 and the P weight, so Rem is
   // {2183, 1091, 1092}. Record 8 opens a period with P = -66 + 8000 and
   // H = 3967, and levels 0 and 1 take all of their budget from there. Level
-  // 2's xi2 of 532 puts record 2 (TB = 532) at qp_max and leaves record 3
-  // (TB = 534) to the initial-QP rule, 35 + 3.
+  // 2's xi2 of 532 puts record 2 (TB = 532) at qp_max 45. Record 3 (TB = 534)
+  // takes the initial-QP rule, 35 + 3, which the step limit holds at 45 - 4.
+  // Every target lies within Tmid +- Tmid / 2 of its level.
   {
     static const int bits[8] = {2000, 1000, 300, 400, 2183, 1091, 546, 546};
     static const int64_t targets[10] = {2666, 667, 333, 334, 2183, 1091, 546, 546, 2644, 661};
@@ -907,7 +1020,7 @@ static void test_allocation(void) {
       expect(what, record_target(6, f), targets[f]);
       if (f == 2 || f == 3) {
         snprintf(what, sizeof(what), "frame QP of frame %d", f);
-        expect(what, find_record(&model.streams[6], (uint64_t)f)->frame_qp, f == 2 ? 45 : 38);
+        expect(what, find_record(&model.streams[6], (uint64_t)f)->frame_qp, f == 2 ? 45 : 41);
       }
       int id = mrcm_request(cycle, 2, 6, f, 0, 256, 1024, 0, &qp, &status);
       mrcm_response(2, id, 0x040 + f);
