@@ -1025,9 +1025,12 @@ Preparing record r
    basic unit layer rate control for JVT", JVT-G012) as carried in the JM
    reference software, clamps each frame's QP to within a programmable
    change of the previous frame's QP (``RCMaxQPChange``) after the QP
-   limits, and that change is 4 by default. We take the same 4 as the reset
-   value of ``qp_step``, counted between successive frames of one temporal
-   level because the levels' QPs differ by design. The first record of a
+   limits, and that change is 4 by default. We count the step between
+   successive frames of one temporal level, because the levels' QPs differ
+   by design, and those frames lie 2 to 16 frames apart. The reset value of
+   ``qp_step`` is therefore 8, twice the JM default, so that the QP of a
+   level whose frames lie far apart can still follow the content's drift
+   within a few of its frames. The first record of a
    level after a start or after a structure change is not limited, because
    the level has no previous QP under that structure. A change of weights
    or QP limits keeps ``qprev``, and the limits still apply last, so new
@@ -1118,7 +1121,7 @@ Global registers
    * - 0x0034
      - ``LOOP_CTRL``
      - RW
-     - 0x00084404
+     - 0x00084408
      - [5:0] qp_step, [11:8] fit_spread, [15:12] xi2_share, [19:16]
        target_spread
    * - 0x0040 + 4 * (5c + i)
@@ -1172,7 +1175,7 @@ Global registers
      - meaning
      - used by
    * - ``qp_step``
-     - 4
+     - 8
      - largest change of ``frame_qp`` between successive records of one
        level
      - Preparing record r, step 8

@@ -91,7 +91,7 @@ static int64_t reading_signed_word(uint32_t word) { return (int64_t)(int32_t)wor
 
 // LOOP_CTRL fields
 #define LOOP_CTRL_MASK 0x000FFF3Fu
-#define LOOP_CTRL_RESET 0x00084404u
+#define LOOP_CTRL_RESET 0x00084408u
 #define SIGMA_LOW 1024
 #define SIGMA_HIGH 16384
 static uint32_t loop_qp_step(void);

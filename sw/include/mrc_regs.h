@@ -49,6 +49,19 @@
 #define MRC_FALLBACK_QP_MASK 0x3Fu
 #define MRC_FALLBACK_QP_RESET 32u
 
+/* loop stability limits */
+#define MRC_LOOP_CTRL 0x0034u
+#define MRC_LOOP_CTRL_MASK 0x000FFF3Fu
+#define MRC_LOOP_CTRL_RESET 0x00084408u
+#define MRC_LOOP_CTRL_QP_STEP_SHIFT 0
+#define MRC_LOOP_CTRL_QP_STEP_MASK 0x3Fu
+#define MRC_LOOP_CTRL_FIT_SPREAD_SHIFT 8
+#define MRC_LOOP_CTRL_FIT_SPREAD_MASK 0xFu
+#define MRC_LOOP_CTRL_XI2_SHARE_SHIFT 12
+#define MRC_LOOP_CTRL_XI2_SHARE_MASK 0xFu
+#define MRC_LOOP_CTRL_TARGET_SPREAD_SHIFT 16
+#define MRC_LOOP_CTRL_TARGET_SPREAD_MASK 0xFu
+
 /* threshold i of resolution class c, bits per pixel in u4.8 */
 #define MRC_INITQP_THRESH(c, i) (0x0040u + 4u * (5u * (uint32_t)(c) + (uint32_t)(i)))
 #define MRC_INITQP_THRESH_MASK 0xFFFu

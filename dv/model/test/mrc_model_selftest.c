@@ -126,7 +126,7 @@ static void test_register_map(void) {
   expect_read(10, 0x0024, 0xFFFFFF, 0xFFFFFFFFu);
   expect_read(12, 0x002C, 4, 0xFFFFFFFFu);
   expect_read(14, 0x0030, 32, 0xFFFFFFFFu);
-  expect_read(15, 0x0034, 0x00084404u, 0xFFFFFFFFu);
+  expect_read(15, 0x0034, 0x00084408u, 0xFFFFFFFFu);
   expect_read(16, 0x0040 + 4 * 7, 256, 0xFFFFFFFFu);
   expect_read(18, 0x0040 + 4 * 14, 768, 0xFFFFFFFFu);
   expect_read(20, 0x0080 + 4 * 3, 25, 0xFFFFFFFFu);
@@ -749,7 +749,7 @@ static void test_fit(void) {
   // and ratio(4300, 52766) = (2670, 15).
   model.regs.loop_ctrl = 0x0008FF04u;
   fit_case("xi2 at zero", fitted, 4, 4583, 0, 17938, 1, 4039, 0);
-  model.regs.loop_ctrl = 0x00084404u;
+  model.regs.loop_ctrl = 0x00084408u;
 
   // Identical Q and statistics give DET = 0, and the predictors DP = 0.
   static const uint32_t identical[3][4] = {
@@ -883,7 +883,7 @@ static void test_allocation(void) {
   b.even[2] = 1001;
   b.remaining[2] = 100000;
   expect("share at spread 15", alloc_step5_target(&b, 2, 9000), 1001 + 938);
-  model.regs.loop_ctrl = 0x00084404u;
+  model.regs.loop_ctrl = 0x00084408u;
 
   // Sensitivity and frame QP: NP = 768, LOG2(768) = 39260, QP 28 gives
   // lq = 16384, so J = ((1700 >> 1) - 28672) >> 4 = -1739. With T = 12000 over
@@ -921,6 +921,7 @@ static void test_allocation(void) {
 
     // Step limit 4 around qprev: the model's 27 from 35 down to 31, from 19
     // up to 23, and from 31 or 23 within reach. Other levels are apart.
+    model.regs.loop_ctrl = 0x00084404u;
     s->budget.qp_prev[1] = 35;
     expect("frame QP step down at the limit", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 31);
     expect("frame QP within the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
@@ -947,7 +948,7 @@ static void test_allocation(void) {
     expect("frame QP at step 0", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 40);
     model.regs.loop_ctrl = 0x00084433u;
     expect("frame QP at step 51", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
-    model.regs.loop_ctrl = 0x00084404u;
+    model.regs.loop_ctrl = 0x00084408u;
 
     // The xi2 rule ignores the step: qprev 20, target at xi2.
     s->budget.qp_prev[1] = 20;
@@ -999,8 +1000,8 @@ static void test_allocation(void) {
   // {2183, 1091, 1092}. Record 8 opens a period with P = -66 + 8000 and
   // H = 3967, and levels 0 and 1 take all of their budget from there. Level
   // 2's xi2 of 532 puts record 2 (TB = 532) at qp_max 45. Record 3 (TB = 534)
-  // takes the initial-QP rule, 35 + 3, which the step limit holds at 45 - 4.
-  // Every target lies within Tmid +- Tmid / 2 of its level.
+  // takes the initial-QP rule, 35 + 3, within the step of 8 from 45. Every
+  // target lies within Tmid +- Tmid / 2 of its level.
   {
     static const int bits[8] = {2000, 1000, 300, 400, 2183, 1091, 546, 546};
     static const int64_t targets[10] = {2666, 667, 333, 334, 2183, 1091, 546, 546, 2644, 661};
@@ -1020,7 +1021,7 @@ static void test_allocation(void) {
       expect(what, record_target(6, f), targets[f]);
       if (f == 2 || f == 3) {
         snprintf(what, sizeof(what), "frame QP of frame %d", f);
-        expect(what, find_record(&model.streams[6], (uint64_t)f)->frame_qp, f == 2 ? 45 : 41);
+        expect(what, find_record(&model.streams[6], (uint64_t)f)->frame_qp, f == 2 ? 45 : 38);
       }
       int id = mrcm_request(cycle, 2, 6, f, 0, 256, 1024, 0, &qp, &status);
       mrcm_response(2, id, 0x040 + f);

@@ -42,7 +42,7 @@ static void add(uint32_t address, uint32_t reset_value, int kind, const char *na
 static void build_table(void)
 {
     static const uint32_t unmapped[] = {
-        0x0004u, 0x000Cu, 0x0034u, 0x003Cu, 0x007Cu, 0x0098u, 0x009Cu, 0x00ACu,
+        0x0004u, 0x000Cu, 0x0038u, 0x003Cu, 0x007Cu, 0x0098u, 0x009Cu, 0x00ACu,
         0x00ECu, 0x00FCu, 0x0108u, 0x011Cu, 0x0140u, 0x1000u, 0x1FFCu, 0x2024u,
         0x203Cu, 0x205Cu, 0x2070u, 0x207Cu, 0x3FFCu, 0x4000u, 0x8000u, 0xFFFCu,
     };
@@ -61,6 +61,7 @@ static void build_table(void)
     add(MRC_P0_MAX, MRC_P0_MAX_RESET, CHECK_VALUE, "P0_MAX", -1);
     add(MRC_BLOCK_CAP, MRC_BLOCK_CAP_RESET, CHECK_VALUE, "BLOCK_CAP", -1);
     add(MRC_FALLBACK_QP, MRC_FALLBACK_QP_RESET, CHECK_VALUE, "FALLBACK_QP", -1);
+    add(MRC_LOOP_CTRL, MRC_LOOP_CTRL_RESET, CHECK_VALUE, "LOOP_CTRL", -1);
 
     for (res_class = 0; res_class < MRC_NUM_RES_CLASSES; res_class++) {
         for (index = 0; index < MRC_NUM_THRESHOLDS; index++) {
