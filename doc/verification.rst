@@ -257,7 +257,12 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        of served blocks. Each period's error ratio and bitrate deviation are
        printed, and each missed period is listed frame by frame with level,
        target, bits, frame QP, mean block QP and the record's sigma, xi1 and
-       xi2
+       xi2. Every record is also checked against ``LOOP_CTRL``, which the
+       test writes at its reset value: the frame QP moves by at most
+       ``qp_step`` from the level's previous record unless the target is at
+       or below xi2, and the targets of one level in one HGOP lie within
+       (16 + b) / (16 - b) of each other. The largest step and target spread
+       per level are printed beside the error ratio
    * - ``identical_q``
      - one stream at G = 1 with the same statistics in every frame, held at
        QP 30 by ``qp_min = qp_max`` for 20 frames, then released to 10 to 51

@@ -10,6 +10,7 @@ localparam int REG_VOD_MAX = 'h0024;
 localparam int REG_P0_MAX = 'h0028;
 localparam int REG_BLOCK_CAP = 'h002C;
 localparam int REG_FALLBACK_QP = 'h0030;
+localparam int REG_LOOP_CTRL = 'h0034;
 localparam int REG_INITQP_THRESH = 'h0040;
 localparam int REG_INITQP_QP = 'h0080;
 localparam int REG_DEF_SIGMA = 'h00A0;

@@ -195,6 +195,71 @@ localparam real ACCURACY_PERIODS = 0.90;
 localparam real ACCURACY_TWIN = 0.99;
 localparam int ACCURACY_BLOCKS = 99;
 localparam int ACCURACY_PERIOD = 32;
+localparam int ACCURACY_QP_STEP = 8;  // LOOP_CTRL at its reset value
+localparam int ACCURACY_TARGET_SPREAD = 8;
+localparam int ACCURACY_LOOP_CTRL = 'h0008_4400 | ACCURACY_QP_STEP | (ACCURACY_TARGET_SPREAD << 16);
+
+// The frame QP of a record may differ from that of the level's previous record by at most
+// qp_step, unless the target at or below xi2 forced qp_max. Each level's targets in one HGOP lie
+// within Tmid +- Tmid * b / 16, so the largest is at most (16 + b) / (16 - b) times the smallest.
+function automatic void check_loop_limits(int s, int frames, int gop, output int step[5],
+                                          output real spread[5]);
+  frame_record_t record;
+  int previous[5];
+  bit seen[5];
+  longint high[5];
+  longint low[5];
+  longint per_block;
+  int change;
+
+  for (int l = 0; l < 5; l++) begin
+    step[l] = 0;
+    spread[l] = 1.0;
+    seen[l] = 1'b0;
+  end
+  for (int f = 0; f < frames; f++) begin
+    if (!frame_records[s].exists(f)) continue;
+    record = frame_records[s][f];
+    per_block = (16 * record.target) / ACCURACY_BLOCKS;
+    if (seen[record.level] && per_block > record.xi2) begin
+      change = record.frame_qp - previous[record.level];
+      if (change < 0) change = -change;
+      if (change > step[record.level]) step[record.level] = change;
+      if (change > ACCURACY_QP_STEP) begin
+        note_mismatch($sformatf("stream %0d frame %0d: frame QP %0d after %0d at level %0d, the step limit is %0d",
+                                s, f, record.frame_qp, previous[record.level], record.level,
+                                ACCURACY_QP_STEP));
+      end
+    end
+    previous[record.level] = record.frame_qp;
+    seen[record.level] = 1'b1;
+  end
+
+  for (int first = 0; first + gop <= frames; first += gop) begin
+    for (int l = 0; l < 5; l++) begin
+      high[l] = -1;
+      low[l] = -1;
+    end
+    for (int f = first; f < first + gop; f++) begin
+      if (!frame_records[s].exists(f)) continue;
+      record = frame_records[s][f];
+      if (high[record.level] < 0 || record.target > high[record.level]) high[record.level] = record.target;
+      if (low[record.level] < 0 || record.target < low[record.level]) low[record.level] = record.target;
+    end
+    for (int l = 0; l < 5; l++) begin
+      if (high[l] < 0) continue;
+      if (high[l] * (16 - ACCURACY_TARGET_SPREAD) > low[l] * (16 + ACCURACY_TARGET_SPREAD)) begin
+        note_mismatch($sformatf("stream %0d HGOP from frame %0d: level %0d targets from %0d to %0d, beyond the bound",
+                                s, first, l, low[l], high[l]));
+      end
+      if (low[l] > 0 && real'(high[l]) / real'(low[l]) > spread[l]) begin
+        spread[l] = real'(high[l]) / real'(low[l]);
+      end else if (low[l] == 0 && high[l] > 0) begin
+        spread[l] = 1.0e9;
+      end
+    end
+  end
+endfunction
 
 function automatic void show_period(int s, int first);
   frame_record_t record;
@@ -228,6 +293,9 @@ task automatic test_accuracy();
   real ratio;
   real deviation;
   real twin_share;
+  int step[5];
+  real spread[5];
+  string line;
 
   periods = 10;
   void'($value$plusargs("periods=%d", periods));
@@ -235,6 +303,7 @@ task automatic test_accuracy();
   reset_block();
   set_guard(2000);
   set_fb_timeout(1800);
+  apb_write(REG_LOOP_CTRL, ACCURACY_LOOP_CTRL);
   for (int s = 0; s < 3; s++) begin
     config_stream(s, s, ACCURACY_BLOCKS, default_rate(s, ACCURACY_BLOCKS), 2 + s, 0, 10, 51, 2,
                   ACCURACY_PERIOD >> (2 + s));
@@ -286,6 +355,12 @@ task automatic test_accuracy();
     end
     $display("accuracy at G = %0d: %0d of %0d intra periods within %0.2f", 4 << s, passing,
              periods, ACCURACY_RATIO);
+    check_loop_limits(s, frames, 4 << s, step, spread);
+    line = "";
+    for (int l = 0; l <= 2 + s; l++) line = {line, $sformatf(" %0d", step[l])};
+    line = {line, ", target spread per level"};
+    for (int l = 0; l <= 2 + s; l++) line = {line, $sformatf(" %0.2f", spread[l])};
+    $display("G = %0d: largest frame-QP step per level%s", 4 << s, line);
     if (real'(passing) < ACCURACY_PERIODS * periods) begin
       note_mismatch($sformatf("G = %0d: %0d of %0d intra periods within the error ratio, the specification asks 90%%",
                               4 << s, passing, periods));
