@@ -49,6 +49,7 @@ module mrc_alloc
     ALLOC_READ_COMMIT,
     ALLOC_READ_STREAM,
     ALLOC_READ_LOW,
+    ALLOC_READ_LIMIT,
     ALLOC_READ_HIGH,
     ALLOC_APPLY,
     ALLOC_READ_LEVEL,
@@ -57,6 +58,7 @@ module mrc_alloc
     ALLOC_WRITE_RECORD,
     ALLOC_WRITE_LOW,
     ALLOC_WRITE_HIGH,
+    ALLOC_WRITE_LIMIT,
     ALLOC_WRITE_COMMIT,
     ALLOC_LEDGER,
     ALLOC_FINISH
@@ -68,7 +70,8 @@ module mrc_alloc
     READ_LOW,
     READ_HIGH,
     READ_COMMIT,
-    READ_LEVEL
+    READ_LEVEL,
+    READ_LIMIT
   } read_kind_e;
 
   alloc_state_e state_q;
@@ -82,12 +85,14 @@ module mrc_alloc
   logic [FRAME_W-1:0] record_frame_q;
   logic [LEVEL_W-1:0] record_level;
   logic [LEVEL_W-1:0] record_level_q;
+  logic [LEVEL_W-1:0] record_slot_q;  // step-limit slot
 
   mrc_scfg_t cfg;
   mrc_sstate_t stream_word;
   mrc_level_t level_word_q;
   mrc_budget_lo_t budget_lo_q;
   mrc_budget_hi_t budget_hi_q;
+  mrc_budget_limit_t budget_limit_q;
   mrc_budget_lo_t record_lo;
   mrc_budget_hi_t record_hi;
   mrc_budget_commit_t commit_read;
@@ -112,10 +117,17 @@ module mrc_alloc
   mrc_budget_lo_t budget_done_lo;
   mrc_budget_hi_t budget_done_hi;
   logic budget_done_q;
+  logic even_clear;
+  logic even_write;
+  logic [LEVEL_W-1:0] even_level;
+  logic [TARGET_W-1:0] even_value;
+  logic level_prev_valid;
+  logic [QP_W-1:0] level_prev_qp;
   logic level_arrival;
   logic qp_sens_valid;
   logic signed [SENS_W-1:0] qp_sens;
   logic qp_valid;
+  logic qp_model;
   logic [QP_W-1:0] qp_frame_qp;
   logic signed [LOG2_W-1:0] qp_log2_xi1;
   logic qp_done_q;
@@ -134,8 +146,8 @@ module mrc_alloc
   logic unused_inputs;
   assign unused_inputs = ^{regs_gcfg.guard_cycles, regs_gcfg.fb_timeout, regs_gcfg.mad_max,
                            regs_gcfg.vod_max, regs_gcfg.p0_max, regs_gcfg.block_cap,
-                           regs_gcfg.fallback_qp, regs_gcfg.def_model, job_q.gen,
-                           stream_word.valid};
+                           regs_gcfg.fallback_qp, regs_gcfg.fit_spread, regs_gcfg.xi2_share,
+                           regs_gcfg.def_model, job_q.gen, stream_word.valid};
 
   assign is_start = (job_q.kind == JOB_START);
   assign slot_next = (ctx_phase == PHASE_BLK_WRITE);
@@ -189,6 +201,11 @@ module mrc_alloc
         end
         ALLOC_READ_LOW: begin
           if (slot_next) begin
+            state_q <= ALLOC_READ_LIMIT;
+          end
+        end
+        ALLOC_READ_LIMIT: begin
+          if (slot_next) begin
             state_q <= ALLOC_READ_HIGH;
           end
         end
@@ -226,6 +243,11 @@ module mrc_alloc
           end
         end
         ALLOC_WRITE_HIGH: begin
+          if (slot_next) begin
+            state_q <= ALLOC_WRITE_LIMIT;
+          end
+        end
+        ALLOC_WRITE_LIMIT: begin
           if (slot_next) begin
             if (commit_write) begin
               state_q <= ALLOC_WRITE_COMMIT;
@@ -295,6 +317,46 @@ module mrc_alloc
     end
   end
 
+  // Word 3 is read before word 1, so that its data is in before the commit
+  // groups are applied. The HGOP split writes the even shares, and a frame
+  // QP of the model inversion the qprev of its slot.
+  always_ff @(posedge clk) begin
+    if (shadow_arrival && is_start) begin
+      budget_limit_q <= '0;
+    end else if (data_arrival && read_kind_q == READ_LIMIT) begin
+      budget_limit_q <= mrc_budget_limit_t'(ctx_alloc_rdata[$bits(mrc_budget_limit_t)-1:0]);
+    end else begin
+      if (state_q == ALLOC_APPLY && apply_rate) begin
+        budget_limit_q.qp_prev_valid <= '0;
+      end
+      if (even_clear) begin
+        budget_limit_q.even <= '0;
+      end
+      for (int l = 0; l < NUM_LEVELS; l++) begin
+        if (even_write && even_level == LEVEL_W'(l)) begin
+          budget_limit_q.even[l] <= even_value;
+        end
+      end
+      for (int slot = 0; slot < QP_SLOTS; slot++) begin
+        if (qp_valid && qp_model && record_slot_q == LEVEL_W'(slot)) begin
+          budget_limit_q.qp_prev[slot]       <= qp_frame_qp;
+          budget_limit_q.qp_prev_valid[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    level_prev_valid = 1'b0;
+    level_prev_qp    = '0;
+    for (int slot = 0; slot < QP_SLOTS; slot++) begin
+      if (record_slot_q == LEVEL_W'(slot)) begin
+        level_prev_valid = budget_limit_q.qp_prev_valid[slot];
+        level_prev_qp    = budget_limit_q.qp_prev[slot];
+      end
+    end
+  end
+
   // CONFIGURATION AND COMMIT
   assign commit_arrival = data_arrival && (read_kind_q == READ_COMMIT);
   assign commit_read = mrc_budget_commit_t'(ctx_alloc_rdata[$bits(mrc_budget_commit_t)-1:0]);
@@ -339,6 +401,8 @@ module mrc_alloc
   always_ff @(posedge clk) begin
     if (engine_start) begin
       record_level_q <= record_level;
+      record_slot_q  <= (record_lo.position == '0 && record_lo.hgop == '0) ? SLOT_INTRA :
+                                                                            record_level;
     end
   end
 
@@ -378,6 +442,12 @@ module mrc_alloc
       .weight        (cfg.weight),
       .sens_valid    (qp_sens_valid),
       .sens          (qp_sens),
+      .even          (budget_limit_q.even),
+      .target_spread (regs_gcfg.target_spread),
+      .even_clear    (even_clear),
+      .even_write    (even_write),
+      .even_level    (even_level),
+      .even_value    (even_value),
       .target_valid  (budget_target_valid),
       .target        (budget_target),
       .done_valid    (budget_done_valid),
@@ -397,11 +467,15 @@ module mrc_alloc
       .qp_max      (cfg.qp_max),
       .blocks      (cfg.blocks),
       .init_qp     (init_qp),
+      .prev_valid  (level_prev_valid),
+      .prev_qp     (level_prev_qp),
+      .qp_step     (regs_gcfg.qp_step),
       .sens_valid  (qp_sens_valid),
       .sens        (qp_sens),
       .target_valid(budget_target_valid),
       .target      (budget_target),
       .qp_valid    (qp_valid),
+      .qp_model    (qp_model),
       .frame_qp    (qp_frame_qp),
       .log2_xi1    (qp_log2_xi1)
   );
@@ -461,14 +535,16 @@ module mrc_alloc
     end else if (slot_next) begin
       alloc_ctx_req_valid_q <= (state_q == ALLOC_WRITE_STREAM || state_q == ALLOC_READ_COMMIT ||
                                 state_q == ALLOC_READ_STREAM || state_q == ALLOC_READ_LOW ||
-                                state_q == ALLOC_READ_HIGH || state_q == ALLOC_READ_LEVEL ||
-                                state_q == ALLOC_CLEAR_SUM || state_q == ALLOC_WRITE_RECORD ||
-                                state_q == ALLOC_WRITE_LOW || state_q == ALLOC_WRITE_HIGH ||
+                                state_q == ALLOC_READ_LIMIT || state_q == ALLOC_READ_HIGH ||
+                                state_q == ALLOC_READ_LEVEL || state_q == ALLOC_CLEAR_SUM ||
+                                state_q == ALLOC_WRITE_RECORD || state_q == ALLOC_WRITE_LOW ||
+                                state_q == ALLOC_WRITE_HIGH || state_q == ALLOC_WRITE_LIMIT ||
                                 state_q == ALLOC_WRITE_COMMIT);
       case (state_q)
         ALLOC_READ_COMMIT: read_kind_q <= READ_COMMIT;
         ALLOC_READ_STREAM: read_kind_q <= READ_STREAM;
         ALLOC_READ_LOW:    read_kind_q <= READ_LOW;
+        ALLOC_READ_LIMIT:  read_kind_q <= READ_LIMIT;
         ALLOC_READ_HIGH:   read_kind_q <= READ_HIGH;
         ALLOC_READ_LEVEL:  read_kind_q <= READ_LEVEL;
         default:           read_kind_q <= READ_NONE;
@@ -501,6 +577,10 @@ module mrc_alloc
           alloc_ctx_req_q.bank <= BANK_BUDGET;
           alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, WORD_LOW});
         end
+        ALLOC_READ_LIMIT: begin
+          alloc_ctx_req_q.bank <= BANK_BUDGET;
+          alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, WORD_LIMIT});
+        end
         ALLOC_READ_HIGH: begin
           alloc_ctx_req_q.bank <= BANK_BUDGET;
           alloc_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, WORD_HIGH});
@@ -532,6 +612,12 @@ module mrc_alloc
           alloc_ctx_req_q.bank  <= BANK_BUDGET;
           alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, WORD_HIGH});
           alloc_ctx_req_q.wdata <= WORD_W'(budget_done_hi);
+        end
+        ALLOC_WRITE_LIMIT: begin
+          alloc_ctx_req_q.write <= 1'b1;
+          alloc_ctx_req_q.bank  <= BANK_BUDGET;
+          alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, WORD_LIMIT});
+          alloc_ctx_req_q.wdata <= WORD_W'(budget_limit_q);
         end
         ALLOC_WRITE_COMMIT: begin
           alloc_ctx_req_q.write <= 1'b1;

@@ -24,6 +24,14 @@ module mrc_alloc_budget
     input logic                     sens_valid,
     input logic signed [SENS_W-1:0] sens,
 
+    // Even shares of the levels, Tmid, and the target bound
+    input  logic [NUM_LEVELS-1:0][TARGET_W-1:0] even,
+    input  logic [           3:0]               target_spread,  // b
+    output logic                                even_clear,
+    output logic                                even_write,
+    output logic [   LEVEL_W-1:0]               even_level,
+    output logic [  TARGET_W-1:0]               even_value,
+
     output logic                          target_valid,
     output logic           [TARGET_W-1:0] target,
     output logic                          done_valid,
@@ -40,6 +48,7 @@ module mrc_alloc_budget
   localparam int unsigned DIFF_W = SENS_W + 1;
   localparam int unsigned RATIO_LOG_W = 12;
   localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned SPREAD_PRODUCT_W = TARGET_W + 4;
   localparam logic [TARGET_W-1:0] TARGET_MAX = '1;
 
   typedef enum logic [4:0] {
@@ -61,6 +70,8 @@ module mrc_alloc_budget
     BUDGET_RATIO_SUM,
     BUDGET_RATIO_START,
     BUDGET_RATIO,
+    BUDGET_LIMITS,
+    BUDGET_BOUND,
     BUDGET_SPEND,
     BUDGET_ADVANCE,
     BUDGET_FINISH
@@ -173,27 +184,43 @@ module mrc_alloc_budget
   logic share_write;
   logic [LEVEL_W-1:0] share_level;
   logic signed [BUDGET_W-1:0] share_value;
+  logic share_negative;
+  logic [BUDGET_W-1:0] share_magnitude;
 
   mrc_alloc_split u_split (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .record_start(start_valid),
-      .hgop_valid  (state_q == BUDGET_HGOP),
-      .split_start (state_q == BUDGET_SPLIT_START),
-      .split_wait  (state_q == BUDGET_SPLIT),
-      .period      (lo_q.period),
-      .hgop        (lo_q.hgop),
-      .hgops       (hgops),
-      .top_level   (top_level),
-      .level_weight(level_weight_q),
-      .weight_tail (weight_tail_q),
-      .busy        (split_busy),
-      .idle        (split_idle),
-      .first_done  (first_share_done),
-      .share_write (share_write),
-      .share_level (share_level),
-      .share_value (share_value)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .record_start   (start_valid),
+      .hgop_valid     (state_q == BUDGET_HGOP),
+      .split_start    (state_q == BUDGET_SPLIT_START),
+      .split_wait     (state_q == BUDGET_SPLIT),
+      .period         (lo_q.period),
+      .hgop           (lo_q.hgop),
+      .hgops          (hgops),
+      .top_level      (top_level),
+      .level_weight   (level_weight_q),
+      .weight_tail    (weight_tail_q),
+      .busy           (split_busy),
+      .idle           (split_idle),
+      .first_done     (first_share_done),
+      .share_write    (share_write),
+      .share_level    (share_level),
+      .share_value    (share_value),
+      .share_negative (share_negative),
+      .share_magnitude(share_magnitude)
   );
+
+  // EVEN SHARES
+  // Tmid[l] = clamp(sdiv(F, N_l), 0, 2^31 - 1), where N_l is a power of two
+  logic [BUDGET_W-1:0] even_quotient;
+
+  assign even_quotient = (share_level == '0) ? share_magnitude :
+                                               share_magnitude >> (share_level - 1'b1);
+  assign even_clear = (state_q == BUDGET_HGOP) && hgop_start_q;
+  assign even_write = share_write;
+  assign even_level = share_level;
+  assign even_value = share_negative ? '0 :
+                      (even_quotient >> TARGET_W) != '0 ? TARGET_MAX : TARGET_W'(even_quotient);
 
   // FRAME TARGET
   logic signed [BUDGET_W-1:0] record_remaining;
@@ -314,6 +341,38 @@ module mrc_alloc_budget
       .quotient      (ratio_quotient)
   );
 
+  // TARGET BOUND
+  // T = min(clamp(Tr, M - e, M + e), 2^31 - 1) with e = (M * b) >> 4. Tr is
+  // saturated first, which gives the same T because M - e <= 2^31 - 1.
+  logic [TARGET_W-1:0] level_even;
+  logic [SPREAD_PRODUCT_W-1:0] spread_product;
+  logic [TARGET_W-1:0] spread_q;  // e
+  logic [TARGET_W:0] bound_sum;
+  logic [TARGET_W-1:0] bound_low_q;
+  logic [TARGET_W-1:0] bound_high_q;
+
+  always_comb begin
+    level_even = '0;
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      if (level_q == LEVEL_W'(l)) begin
+        level_even = even[l];
+      end
+    end
+  end
+
+  assign spread_product = SPREAD_PRODUCT_W'(level_even) * SPREAD_PRODUCT_W'(target_spread);
+  assign bound_sum = {1'b0, level_even} + {1'b0, spread_q};
+
+  // The bounds follow the spread one cycle later, well before any target
+  // is ready except that of an empty budget, which waits in BUDGET_LIMITS.
+  always_ff @(posedge clk) begin
+    if (state_q == BUDGET_SELECT) begin
+      spread_q <= TARGET_W'(spread_product >> 4);
+    end
+    bound_low_q  <= level_even - spread_q;
+    bound_high_q <= bound_sum[TARGET_W] ? TARGET_MAX : bound_sum[TARGET_W-1:0];
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == BUDGET_SELECT) begin
       target_q <= '0;
@@ -323,6 +382,12 @@ module mrc_alloc_budget
     end else if (state_q == BUDGET_RATIO && !ratio_busy) begin
       target_q <= (ratio_quotient > RATIO_DIV_W'(TARGET_MAX)) ? TARGET_MAX :
                                                                TARGET_W'(ratio_quotient);
+    end else if (state_q == BUDGET_BOUND) begin
+      if (target_q < bound_low_q) begin
+        target_q <= bound_low_q;
+      end else if (target_q > bound_high_q) begin
+        target_q <= bound_high_q;
+      end
     end
   end
 
@@ -371,7 +436,7 @@ module mrc_alloc_budget
         BUDGET_SELECT: begin
           if (sens_valid) begin
             if (record_remaining[BUDGET_W-1] || record_remaining == '0) begin
-              state_q <= BUDGET_SPEND;
+              state_q <= BUDGET_LIMITS;
             end else if (uniform_start) begin
               state_q <= BUDGET_UNIFORM;
             end else begin
@@ -381,7 +446,7 @@ module mrc_alloc_budget
         end
         BUDGET_UNIFORM: begin
           if (!uniform_busy) begin
-            state_q <= BUDGET_SPEND;
+            state_q <= BUDGET_BOUND;
           end
         end
         BUDGET_RATIO_CLAMP: begin
@@ -401,8 +466,14 @@ module mrc_alloc_budget
         end
         BUDGET_RATIO: begin
           if (!ratio_busy) begin
-            state_q <= BUDGET_SPEND;
+            state_q <= BUDGET_BOUND;
           end
+        end
+        BUDGET_LIMITS: begin
+          state_q <= BUDGET_BOUND;
+        end
+        BUDGET_BOUND: begin
+          state_q <= BUDGET_SPEND;
         end
         BUDGET_SPEND: begin
           state_q <= BUDGET_ADVANCE;

@@ -48,8 +48,20 @@ package mrc_alloc_pkg;
     logic [FBITS_W-1:0] buf_size;
   } mrc_budget_commit_t;
 
+  // Word {stream, 3}: centres of the target bounds and the last model QPs.
+  // Slots 0 to 4 hold the levels' QPs and slot 5 that of the intra frames.
+  localparam int unsigned QP_SLOTS = NUM_LEVELS + 1;
+  localparam logic [LEVEL_W-1:0] SLOT_INTRA = LEVEL_W'(NUM_LEVELS);
+
+  typedef struct packed {
+    logic [NUM_LEVELS-1:0][TARGET_W-1:0] even;  // Tmid
+    logic [QP_SLOTS-1:0][QP_W-1:0] qp_prev;  // qprev
+    logic [QP_SLOTS-1:0] qp_prev_valid;  // qvalid
+  } mrc_budget_limit_t;
+
   localparam logic [1:0] WORD_LOW = 2'd0;
   localparam logic [1:0] WORD_HIGH = 2'd1;
   localparam logic [1:0] WORD_COMMIT = 2'd2;
+  localparam logic [1:0] WORD_LIMIT = 2'd3;
 
 endpackage

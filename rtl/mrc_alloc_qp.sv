@@ -18,6 +18,9 @@ module mrc_alloc_qp
     input logic        [   QP_W-1:0] qp_max,
     input logic        [BLOCK_W-1:0] blocks,
     input logic        [   QP_W-1:0] init_qp,      // INITQP_QP[n] of the stream
+    input logic                      prev_valid,   // qvalid of the level
+    input logic        [   QP_W-1:0] prev_qp,      // qprev of the level
+    input logic        [   QP_W-1:0] qp_step,      // z
 
     output logic                     sens_valid,
     output logic signed [SENS_W-1:0] sens,
@@ -25,6 +28,7 @@ module mrc_alloc_qp
     input  logic                       target_valid,
     input  logic        [TARGET_W-1:0] target,
     output logic                       qp_valid,
+    output logic                       qp_model,      // frame_qp from the model inversion
     output logic        [    QP_W-1:0] frame_qp,
     output logic signed [  LOG2_W-1:0] log2_xi1       // offset slope lx of the record
 );
@@ -37,6 +41,7 @@ module mrc_alloc_qp
   localparam int unsigned MSB_W = LOG2_MSB_W;
   localparam int unsigned BLOCK_TARGET_W = TARGET_W + 5;  // 16 * T, padded to an even width
   localparam int unsigned EXCESS_W = BLOCK_TARGET_W + 1;
+  localparam int unsigned STEP_QP_W = QP_W + 2;  // qprev +- z, signed
   localparam int unsigned LOG2_ONE = 1 << LOG2_FRAC;
   localparam logic signed [LOG_W-1:0] SENS_OFFSET = LOG_W'(6 * LOG2_ONE);
   // q12 + 2048 = 6 * (lq + 3072), so the constant of lq (2 * 4096) and that
@@ -72,6 +77,7 @@ module mrc_alloc_qp
     QP_INVERT,
     QP_SCALE,
     QP_ROUND,
+    QP_STEP,
     QP_DONE
   } qp_state_e;
 
@@ -268,6 +274,7 @@ module mrc_alloc_qp
   logic [QP_W:0] init_qp_level_q;
   logic [QP_W-1:0] frame_qp_q;
   logic qp_valid_q;
+  logic qp_model_q;
 
   assign block_start = target_valid;
 
@@ -317,6 +324,9 @@ module mrc_alloc_qp
           qp_state_q <= QP_ROUND;
         end
         QP_ROUND: begin
+          qp_state_q <= QP_STEP;
+        end
+        QP_STEP: begin
           qp_state_q <= QP_DONE;
         end
         default: ;
@@ -392,8 +402,38 @@ module mrc_alloc_qp
     end
   end
 
+  // STEP LIMIT
+  // The rules above already clamp to the stream's limits. Clamping to the
+  // limits, the step and the limits again gives the same QP as the step and
+  // the limits alone, since both are clamps to an interval.
+  logic signed [STEP_QP_W-1:0] step_low_q;  // qprev - z
+  logic signed [STEP_QP_W-1:0] step_high_q;  // qprev + z
+  logic signed [STEP_QP_W-1:0] stepped_qp;
+
+  always_ff @(posedge clk) begin
+    if (qp_state_q == QP_INVERT) begin
+      step_low_q  <= $signed({2'b00, prev_qp}) - $signed({2'b00, qp_step});
+      step_high_q <= $signed({2'b00, prev_qp}) + $signed({2'b00, qp_step});
+    end
+  end
+
+  always_comb begin
+    stepped_qp = $signed({2'b00, frame_qp_q});
+    if (stepped_qp < step_low_q) begin
+      stepped_qp = step_low_q;
+    end else if (stepped_qp > step_high_q) begin
+      stepped_qp = step_high_q;
+    end
+    if (stepped_qp < $signed({2'b00, qp_min})) begin
+      stepped_qp = $signed({2'b00, qp_min});
+    end else if (stepped_qp > $signed({2'b00, qp_max})) begin
+      stepped_qp = $signed({2'b00, qp_max});
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (qp_state_q == QP_ROUND) begin
+      qp_model_q <= !below_xi2_q && level_word.hist_count != '0;
       if (below_xi2_q) begin
         frame_qp_q <= qp_max;
       end else if (level_word.hist_count == '0) begin
@@ -403,6 +443,9 @@ module mrc_alloc_qp
       end else begin
         frame_qp_q <= model_qp;
       end
+    end else if (qp_state_q == QP_STEP && prev_valid && !below_xi2_q) begin
+      // A target at or below xi2 keeps qp_max whatever the step.
+      frame_qp_q <= QP_W'(stepped_qp);
     end
   end
 
@@ -410,11 +453,12 @@ module mrc_alloc_qp
     if (!rst_n) begin
       qp_valid_q <= 1'b0;
     end else begin
-      qp_valid_q <= (qp_state_q == QP_ROUND) && !start_valid;
+      qp_valid_q <= (qp_state_q == QP_STEP) && !start_valid;
     end
   end
 
   assign qp_valid = qp_valid_q;
+  assign qp_model = qp_model_q;
   assign frame_qp = frame_qp_q;
   assign log2_xi1 = slope_q;
 

@@ -25,7 +25,9 @@ module mrc_alloc_split
     output logic                       first_done,
     output logic                       share_write,
     output logic        [ LEVEL_W-1:0] share_level,
-    output logic signed [BUDGET_W-1:0] share_value
+    output logic signed [BUDGET_W-1:0] share_value,
+    output logic                       share_negative,
+    output logic        [BUDGET_W-1:0] share_magnitude
 );
 
   localparam int unsigned SHARE_DIV_W = 58;
@@ -58,7 +60,6 @@ module mrc_alloc_split
   logic first_share_done_q;
   logic [2:0][CHUNK_W+LEVEL_WEIGHT_W-1:0] share_partial_q;
   logic [SHARE_DIV_W-1:0] share_product;
-  logic [BUDGET_W-1:0] share_magnitude;
 
   // PERIOD MAGNITUDE
   always_ff @(posedge clk) begin
@@ -127,6 +128,7 @@ module mrc_alloc_split
                        (share_state_q == SHARE_DIVIDE && !split_busy);
   assign share_magnitude = (share_state_q == SHARE_MUL) ? rest_q : BUDGET_W'(split_quotient);
   assign share_value = period_negative_q ? -share_magnitude : share_magnitude;
+  assign share_negative = period_negative_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -85,8 +85,9 @@ module mrc_fit
   logic unused_inputs;
   assign unused_inputs = ^{regs_timestamp, regs_gcfg.guard_cycles, regs_gcfg.fb_timeout,
                            regs_gcfg.mad_max, regs_gcfg.vod_max, regs_gcfg.p0_max,
-                           regs_gcfg.block_cap, regs_gcfg.fallback_qp, regs_gcfg.initqp_thresh,
-                           regs_gcfg.initqp_qp, ledger_fit_slot.timed_out, ledger_fit_slot.frame,
+                           regs_gcfg.block_cap, regs_gcfg.fallback_qp, regs_gcfg.qp_step,
+                           regs_gcfg.target_spread, regs_gcfg.initqp_thresh, regs_gcfg.initqp_qp,
+                           ledger_fit_slot.timed_out, ledger_fit_slot.frame,
                            ctx_fit_rdata[WORD_W-1:$bits(
       mrc_fparam_t
   )]};
@@ -503,6 +504,8 @@ module mrc_fit
       .start_count      (5'(older_q) + 5'd1),
       .start_model      (level_word_q.model),
       .start_fits       (level_word_q.fits),
+      .fit_spread       (regs_gcfg.fit_spread),
+      .xi2_share        (regs_gcfg.xi2_share),
       .busy             (engine_busy),
       .done_valid       (engine_done),
       .done_fitted      (engine_fitted),

@@ -19,11 +19,16 @@ module mrc_fit_engine
     input logic [  VOD_W-1:0] fill_vod,
 
     // Job
-    input  logic                     start_valid,
-    input  logic                     start_half,
-    input  logic        [       4:0] start_count,
-    input  mrc_model_t               start_model,
-    input  logic        [       4:0] start_fits,
+    input logic             start_valid,
+    input logic             start_half,
+    input logic       [4:0] start_count,
+    input mrc_model_t       start_model,
+    input logic       [4:0] start_fits,
+
+    // Fit limits of LOOP_CTRL
+    input logic [3:0] fit_spread,  // k, near-singular below a spread of 2^(-k/2)
+    input logic [3:0] xi2_share,   // m, xi2 at most m/16 of the mean bits
+
     output logic                     busy,
     output logic                     done_valid,
     output logic                     done_fitted,
@@ -52,9 +57,14 @@ module mrc_fit_engine
   localparam int unsigned X_W = P_W + 1;
   localparam int unsigned DIVIDEND_W = 30;
   localparam int unsigned DIVIDEND_LIMIT_W = 28;
-  localparam logic signed [XI2_W-1:0] XI2_LOW = {1'b1, (XI2_W - 1)'(0)};
-  localparam logic signed [XI2_W-1:0] XI2_HIGH = {1'b0, {(XI2_W - 1) {1'b1}}};
+  localparam int unsigned BOUND_W = XI2_W - 1;  // XMAX, 0 to 2^23 - 1
+  localparam int unsigned BOUND_PRODUCT_W = DIVIDEND_W + 4;
+  localparam int unsigned REST_W = SS_W + 1;  // X = SS - n * xi2, signed
   localparam int unsigned FITS_MAX = 31;
+
+  // SIGMA RANGE
+  localparam logic [SIGMA_W-1:0] SIGMA_LOW = SIGMA_W'(1024);
+  localparam logic [SIGMA_W-1:0] SIGMA_HIGH = SIGMA_W'(16384);
 
   typedef enum logic [1:0] {
     STEP_FIRST = 2'd0,
@@ -69,6 +79,7 @@ module mrc_fit_engine
     ENG_LIN_SUM,
     ENG_LIN_DIFFERENCE,
     ENG_LIN_TEST,
+    ENG_LIN_HOLD,
     ENG_LIN_RATIO,
     ENG_LIN_PRODUCT,
     ENG_LIN_PRODUCT_SUM,
@@ -79,6 +90,9 @@ module mrc_fit_engine
     ENG_LIN_DIVIDE_START,
     ENG_LIN_DIVIDE,
     ENG_LIN_XI2,
+    ENG_ALONE_PRODUCT,
+    ENG_ALONE_REST,
+    ENG_ALONE_TEST,
     ENG_SIG_TEST,
     ENG_SIG_RATIO,
     ENG_SIG_SCALE,
@@ -286,7 +300,12 @@ module mrc_fit_engine
   logic [DET_W-1:0] det_q;
   logic signed [NUM_W:0] num_q;
   logic [DET_W-1:0] threshold_q;
+  logic [DET_W-1:0] near_threshold_q;  // (SZ * SZ) >> k
+  logic lin_singular;
+  logic lin_near;
   logic lin_fail;
+  logic near_q;  // the step holds xi2
+  logic alone_q;  // the step fits xi1 alone
   logic ratio_start;
   logic [SIGMA_SUM_W-1:0] ratio_num;
   logic [SIGMA_SUM_W-1:0] ratio_den;
@@ -304,9 +323,18 @@ module mrc_fit_engine
   logic offset_negative_q;
   logic [X_W-1:0] offset_mag_q;
   logic [X_W-1:0] offset_adjusted_q;
+  logic mean_start;
+  logic mean_busy_q;
+  logic [BOUND_PRODUCT_W-1:0] bound_product;
+  logic [BOUND_W-1:0] xi2_bound_q;  // XMAX
+  logic xi2_outside;
+  logic [REST_W-2:0] rest_product_q;  // n * xi2
+  logic signed [REST_W-1:0] rest_q;
   logic divide_start;
   logic divide_busy;
+  logic [DIVIDEND_W-1:0] divide_dividend;
   logic [DIVIDEND_W-1:0] quotient;
+  engine_state_e step_end;
 
   function automatic logic [P_W-1:0] scale_p(input logic [P_RAW_W-1:0] value,
                                              input logic signed [7:0] shift);
@@ -342,28 +370,44 @@ module mrc_fit_engine
                  szs_partial_q[3];
     end
     if (state_q == ENG_LIN_DIFFERENCE) begin
-      det_q       <= n_zz_q - DET_W'(sz_square_q);
-      num_q       <= $signed({1'b0, n_zs_q}) - $signed({1'b0, sz_ss_q});
-      threshold_q <= n_zz_q >> 10;
+      det_q            <= n_zz_q - DET_W'(sz_square_q);
+      num_q            <= $signed({1'b0, n_zs_q}) - $signed({1'b0, sz_ss_q});
+      threshold_q      <= n_zz_q >> 10;
+      near_threshold_q <= DET_W'(sz_square_q >> fit_spread);
     end
   end
 
-  assign lin_fail = (count_q < 5'd2) || (det_q <= threshold_q) || (num_q <= 0);
+  assign lin_singular = (count_q < 5'd2) || (det_q <= threshold_q);
+  assign lin_near = (det_q <= near_threshold_q);
+  assign lin_fail = lin_singular || (!lin_near && num_q <= 0);
 
-  // Both ratios of a linear step use the same divider one cycle apart:
-  // NUM / DET is xi1, and DET / NUM is its reciprocal for the sigma step.
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LIN_TEST) begin
+      near_q  <= lin_near;
+      alone_q <= 1'b0;
+    end else if (state_q == ENG_ALONE_PRODUCT) begin
+      alone_q <= 1'b1;
+    end
+  end
+
+  // Both ratios of a linear step use the same divider one cycle apart: xi1
+  // first, then its reciprocal for the sigma step.
   always_comb begin
     ratio_start = 1'b0;
     ratio_num   = '0;
     ratio_den   = '0;
-    if (state_q == ENG_LIN_TEST && !lin_fail) begin
+    if (state_q == ENG_LIN_TEST && !lin_fail && !lin_near) begin
       ratio_start = 1'b1;
       ratio_num   = SIGMA_SUM_W'(num_q);
       ratio_den   = SIGMA_SUM_W'(det_q);
+    end else if (state_q == ENG_ALONE_TEST && rest_q > 0) begin
+      ratio_start = 1'b1;
+      ratio_num   = SIGMA_SUM_W'(rest_q);
+      ratio_den   = SIGMA_SUM_W'(sum_z_q);
     end else if (state_q == ENG_LIN_RATIO && ratio_count_q == 2'd0) begin
       ratio_start = 1'b1;
-      ratio_num   = SIGMA_SUM_W'(det_q);
-      ratio_den   = SIGMA_SUM_W'(num_q);
+      ratio_num   = alone_q ? SIGMA_SUM_W'(sum_z_q) : SIGMA_SUM_W'(det_q);
+      ratio_den   = alone_q ? SIGMA_SUM_W'(rest_q) : SIGMA_SUM_W'(num_q);
     end else if (state_q == ENG_SIG_TEST && sum_d_q != '0 && sum_n_q > 0) begin
       ratio_start = 1'b1;
       ratio_num   = SIGMA_SUM_W'(sum_n_q);
@@ -385,7 +429,7 @@ module mrc_fit_engine
   );
 
   always_ff @(posedge clk) begin
-    if (state_q == ENG_LIN_TEST || state_q == ENG_SIG_TEST) begin
+    if (state_q == ENG_LIN_TEST || state_q == ENG_ALONE_TEST || state_q == ENG_SIG_TEST) begin
       ratio_count_q <= '0;
     end else if (state_q == ENG_LIN_RATIO && ratio_count_q == 2'd0) begin
       ratio_count_q <= 2'd1;
@@ -407,7 +451,7 @@ module mrc_fit_engine
     end
   end
 
-  // xi2 = floor((SS - P) / n), with floor of a negative value taken as
+  // x = floor((SS - P) / n), with floor of a negative value taken as
   // -floor((|x| + n - 1) / n) because the divider is unsigned.
   always_ff @(posedge clk) begin
     if (state_q == ENG_LIN_PRODUCT) begin
@@ -432,29 +476,89 @@ module mrc_fit_engine
     end
   end
 
-  assign divide_start = (state_q == ENG_LIN_DIVIDE_START);
+  // The divider also forms floor(SS / n) for the bound on xi2. SS is the
+  // same in every step, so it is divided once, while the first step's
+  // ratios run, and the xi2 divide waits for it to finish.
+  assign mean_start = (state_q == ENG_LIN_MULTIPLY) && (step_q == STEP_FIRST);
+  assign divide_start = mean_start || (state_q == ENG_LIN_DIVIDE_START);
+  assign divide_dividend = mean_start ? DIVIDEND_W'(sum_s_q) :
+                           (offset_adjusted_q >> DIVIDEND_LIMIT_W) != '0 ?
+                           DIVIDEND_W'(1) << DIVIDEND_LIMIT_W : DIVIDEND_W'(offset_adjusted_q);
 
   mrc_div_iter #(
       .DIVIDEND_W(DIVIDEND_W),
       .DIVISOR_W (5)
   ) u_divide (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start_valid(divide_start),
-      .start_dividend((offset_adjusted_q >> DIVIDEND_LIMIT_W) != '0 ?
-                      DIVIDEND_W'(1) << DIVIDEND_LIMIT_W : DIVIDEND_W'(offset_adjusted_q)),
-      .start_divisor(count_q),
-      .busy(divide_busy),
-      .quotient(quotient)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (divide_start),
+      .start_dividend(divide_dividend),
+      .start_divisor (count_q),
+      .busy          (divide_busy),
+      .quotient      (quotient)
   );
 
+  // XMAX = (floor(SS / n) * m) >> 4, kept within s19.4
+  assign bound_product = BOUND_PRODUCT_W'(quotient) * BOUND_PRODUCT_W'(xi2_share);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mean_busy_q <= 1'b0;
+    end else if (mean_start) begin
+      mean_busy_q <= 1'b1;
+    end else if (!divide_busy) begin
+      mean_busy_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (state_q == ENG_LIN_XI2) begin
-      if (offset_negative_q) begin
-        xi2_q <= (quotient > DIVIDEND_W'(1 << (XI2_W - 1))) ? XI2_LOW : XI2_W'(-quotient);
+    if (mean_busy_q && !divide_busy) begin
+      xi2_bound_q <= (bound_product >> (BOUND_W + 4)) != '0 ? '1 : BOUND_W'(bound_product >> 4);
+    end
+  end
+
+  // xi2 = clamp(x, 0, XMAX), or the held value clamped alike. An x outside
+  // the bound sends the step on to fit xi1 alone.
+  assign xi2_outside = offset_negative_q || (quotient > DIVIDEND_W'(xi2_bound_q));
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LIN_HOLD) begin
+      if (old_model_q.xi2 < 0) begin
+        xi2_q <= '0;
+      end else if (old_model_q.xi2 > $signed({1'b0, xi2_bound_q})) begin
+        xi2_q <= {1'b0, xi2_bound_q};
       end else begin
-        xi2_q <= (quotient > DIVIDEND_W'(XI2_HIGH)) ? XI2_HIGH : XI2_W'(quotient);
+        xi2_q <= old_model_q.xi2;
       end
+    end else if (state_q == ENG_LIN_XI2) begin
+      if (offset_negative_q) begin
+        xi2_q <= '0;
+      end else if (xi2_outside) begin
+        xi2_q <= {1'b0, xi2_bound_q};
+      end else begin
+        xi2_q <= XI2_W'(quotient);
+      end
+    end
+  end
+
+  // X = SS - n * xi2, for xi1 through the mean of the entries
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_ALONE_PRODUCT) begin
+      rest_product_q <= (REST_W - 1)'(count_q * xi2_q[BOUND_W-1:0]);
+    end
+    if (state_q == ENG_ALONE_REST) begin
+      rest_q <= $signed({1'b0, sum_s_q}) - $signed({1'b0, rest_product_q});
+    end
+  end
+
+  // A step that holds xi2 in the first pass skips the sigma step.
+  always_comb begin
+    if (step_q != STEP_FIRST) begin
+      step_end = ENG_LOG;
+    end else if (near_q) begin
+      step_end = ENG_SIG_CHECK;
+    end else begin
+      step_end = ENG_PASS;
     end
   end
 
@@ -489,8 +593,10 @@ module mrc_fit_engine
     end
   end
 
+  // A first step that holds xi2 keeps sigma as SD = 0 does.
   always_ff @(posedge clk) begin
-    if (state_q == ENG_SIG_TEST && sum_d_q == '0) begin
+    if ((state_q == ENG_SIG_TEST && sum_d_q == '0) ||
+        (state_q == ENG_LIN_HOLD && step_q == STEP_FIRST)) begin
       sigma_new_q <= old_model_q.sigma;
     end else if (state_q == ENG_SIG_SCALE) begin
       sigma_new_q <= sigma_scaled;
@@ -539,10 +645,23 @@ module mrc_fit_engine
       ENG_LIN_MULTIPLY:     state_next = ENG_LIN_SUM;
       ENG_LIN_SUM:          state_next = ENG_LIN_DIFFERENCE;
       ENG_LIN_DIFFERENCE:   state_next = ENG_LIN_TEST;
-      ENG_LIN_TEST:         state_next = lin_fail ? ENG_OFFSET : ENG_LIN_RATIO;
+      ENG_LIN_TEST: begin
+        if (lin_fail) begin
+          state_next = ENG_OFFSET;
+        end else if (lin_near) begin
+          state_next = ENG_LIN_HOLD;
+        end else begin
+          state_next = ENG_LIN_RATIO;
+        end
+      end
+      ENG_LIN_HOLD: begin
+        if (!mean_busy_q) begin
+          state_next = ENG_ALONE_PRODUCT;
+        end
+      end
       ENG_LIN_RATIO: begin
         if (ratio_valid && ratio_count_q == 2'd2) begin
-          state_next = ENG_LIN_PRODUCT;
+          state_next = alone_q ? step_end : ENG_LIN_PRODUCT;
         end
       end
       ENG_LIN_PRODUCT:      state_next = ENG_LIN_PRODUCT_SUM;
@@ -550,14 +669,17 @@ module mrc_fit_engine
       ENG_LIN_SCALE:        state_next = ENG_LIN_OFFSET;
       ENG_LIN_OFFSET:       state_next = ENG_LIN_MAGNITUDE;
       ENG_LIN_MAGNITUDE:    state_next = ENG_LIN_ADJUST;
-      ENG_LIN_ADJUST:       state_next = ENG_LIN_DIVIDE_START;
+      ENG_LIN_ADJUST:       state_next = mean_busy_q ? ENG_LIN_ADJUST : ENG_LIN_DIVIDE_START;
       ENG_LIN_DIVIDE_START: state_next = ENG_LIN_DIVIDE;
       ENG_LIN_DIVIDE: begin
         if (!divide_busy) begin
           state_next = ENG_LIN_XI2;
         end
       end
-      ENG_LIN_XI2:          state_next = (step_q == STEP_FIRST) ? ENG_PASS : ENG_LOG;
+      ENG_LIN_XI2:          state_next = xi2_outside ? ENG_ALONE_PRODUCT : step_end;
+      ENG_ALONE_PRODUCT:    state_next = ENG_ALONE_REST;
+      ENG_ALONE_REST:       state_next = ENG_ALONE_TEST;
+      ENG_ALONE_TEST:       state_next = (rest_q > 0) ? ENG_LIN_RATIO : ENG_OFFSET;
       ENG_SIG_TEST: begin
         if (sum_d_q == '0) begin
           state_next = ENG_SIG_CHECK;
@@ -573,10 +695,10 @@ module mrc_fit_engine
         end
       end
       ENG_SIG_SCALE:        state_next = ENG_SIG_CHECK;
-      // A sigma kept at SD = 0 goes on even when it is 0, only a computed g1
-      // of 0 ends the fit.
+      // A sigma kept at SD = 0 or by a held xi2 goes on even when it is 0,
+      // only a computed g1 of 0 ends the fit.
       ENG_SIG_CHECK: begin
-        state_next = (sum_d_q != '0 && sigma_new_q == '0) ? ENG_OFFSET : ENG_PASS;
+        state_next = (!near_q && sum_d_q != '0 && sigma_new_q == '0) ? ENG_OFFSET : ENG_PASS;
       end
       ENG_LOG:              state_next = ENG_LOG_SUM;
       ENG_LOG_SUM:          state_next = ENG_OFFSET;
@@ -601,7 +723,7 @@ module mrc_fit_engine
       state_q <= state_next;
       if (state_q == ENG_IDLE) begin
         step_q <= STEP_FIRST;
-      end else if (state_q == ENG_LIN_XI2 && step_q == STEP_FIRST) begin
+      end else if (pass_launch && step_q == STEP_FIRST) begin
         step_q <= STEP_SIGMA;
       end else if (state_q == ENG_SIG_CHECK) begin
         step_q <= STEP_FINAL;
@@ -617,7 +739,8 @@ module mrc_fit_engine
       old_fits_q   <= start_fits;
       pass_sigma_q <= start_model.sigma;
     end else if (state_q == ENG_SIG_CHECK) begin
-      pass_sigma_q <= sigma_new_q;
+      pass_sigma_q <= (sigma_new_q < SIGMA_LOW)  ? SIGMA_LOW :
+                      (sigma_new_q > SIGMA_HIGH) ? SIGMA_HIGH : sigma_new_q;
     end
   end
 

@@ -176,6 +176,10 @@ package mrc_pkg;
     logic [P0_W-1:0] p0_max;
     logic [CAP_W-1:0] block_cap;
     logic [QP_W-1:0] fallback_qp;
+    logic [QP_W-1:0] qp_step;  // LOOP_CTRL
+    logic [3:0] fit_spread;
+    logic [3:0] xi2_share;
+    logic [3:0] target_spread;
     logic [2:0][4:0][THRESH_W-1:0] initqp_thresh;  // [class][threshold]
     logic [5:0][QP_W-1:0] initqp_qp;
     logic [NUM_LEVELS-1:0][$bits(mrc_model_t)-1:0] def_model;  // mrc_model_t per level

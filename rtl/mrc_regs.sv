@@ -163,6 +163,7 @@ module mrc_regs
           7'd10: result.sel = SEL_P0_MAX;
           7'd11: result.sel = SEL_BLOCK_CAP;
           7'd12: result.sel = SEL_FALLBACK_QP;
+          7'd13: result.sel = SEL_LOOP_CTRL;
           7'd64: result.sel = SEL_CTX_ADDR;
           7'd65: result.sel = SEL_CTX_STATUS;
           default: result.sel = SEL_UNMAPPED;
@@ -444,7 +445,8 @@ module mrc_regs
       SEL_IRQ_LO, SEL_IRQ_HI, SEL_JOB_FRAME, SEL_JOB_TIME, SEL_ERROR, SEL_ERROR_ENABLE:
       local_rdata = status_rdata;
       SEL_GUARD, SEL_FB_TIMEOUT, SEL_MAD_MAX, SEL_VOD_MAX, SEL_P0_MAX, SEL_BLOCK_CAP,
-          SEL_FALLBACK_QP, SEL_THRESH, SEL_INITQP, SEL_SIGMA, SEL_XI2, SEL_LOG2_XI1:
+          SEL_FALLBACK_QP, SEL_LOOP_CTRL, SEL_THRESH, SEL_INITQP, SEL_SIGMA, SEL_XI2,
+          SEL_LOG2_XI1:
       local_rdata = global_rdata;
       SEL_CTX_ADDR, SEL_CTX_STATUS, SEL_CTX_DATA: local_rdata = ctx_rdata;
       SEL_CTRL: begin

@@ -28,6 +28,10 @@ module mrc_regs_global
   localparam logic [GUARD_W-1:0] FB_TIMEOUT_RESET = GUARD_W'(13000);
   localparam logic [CAP_W-1:0] BLOCK_CAP_RESET = CAP_W'(4);
   localparam logic [QP_W-1:0] FALLBACK_QP_RESET = QP_W'(32);
+  localparam logic [QP_W-1:0] QP_STEP_RESET = QP_W'(16);
+  localparam logic [3:0] FIT_SPREAD_RESET = 4'd8;
+  localparam logic [3:0] XI2_SHARE_RESET = 4'd4;
+  localparam logic [3:0] TARGET_SPREAD_RESET = 4'd8;
   localparam logic [2:0][4:0][THRESH_W-1:0] THRESH_RESET = {
     {12'd768, 12'd614, 12'd307, 12'd256, 12'd154},
     {12'd435, 12'd358, 12'd256, 12'd179, 12'd77},
@@ -45,11 +49,24 @@ module mrc_regs_global
   logic [P0_W-1:0] p0_max_q;
   logic [CAP_W-1:0] block_cap_q;
   logic [QP_W-1:0] fallback_qp_q;
+  logic [QP_W-1:0] qp_step_q;
+  logic [3:0] fit_spread_q;
+  logic [3:0] xi2_share_q;
+  logic [3:0] target_spread_q;
+  logic [31:0] loop_ctrl;
+  logic [31:0] loop_ctrl_write;
   logic [2:0][4:0][THRESH_W-1:0] thresh_q;
   logic [5:0][QP_W-1:0] initqp_q;
   logic [NUM_LEVELS-1:0][SIGMA_W-1:0] sigma_q;
   logic [NUM_LEVELS-1:0][XI2_W-1:0] xi2_q;
   logic [NUM_LEVELS-1:0][LOG2_W-1:0] log2_xi1_q;
+
+  // LOOP_CTRL FIELDS
+  assign loop_ctrl = {12'd0, target_spread_q, xi2_share_q, fit_spread_q, 2'd0, qp_step_q};
+  assign loop_ctrl_write = byte_merge(loop_ctrl, wdata_q, wstrb_q);
+
+  logic unused_write;
+  assign unused_write = ^{loop_ctrl_write[31:20], loop_ctrl_write[7:6]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,6 +77,10 @@ module mrc_regs_global
       p0_max_q <= '1;
       block_cap_q <= BLOCK_CAP_RESET;
       fallback_qp_q <= FALLBACK_QP_RESET;
+      qp_step_q <= QP_STEP_RESET;
+      fit_spread_q <= FIT_SPREAD_RESET;
+      xi2_share_q <= XI2_SHARE_RESET;
+      target_spread_q <= TARGET_SPREAD_RESET;
       thresh_q <= THRESH_RESET;
       initqp_q <= INITQP_RESET;
       sigma_q <= {NUM_LEVELS{SIGMA_RESET}};
@@ -74,6 +95,12 @@ module mrc_regs_global
         SEL_P0_MAX: p0_max_q <= P0_W'(byte_merge(32'(p0_max_q), wdata_q, wstrb_q));
         SEL_BLOCK_CAP: block_cap_q <= CAP_W'(byte_merge(32'(block_cap_q), wdata_q, wstrb_q));
         SEL_FALLBACK_QP: fallback_qp_q <= QP_W'(byte_merge(32'(fallback_qp_q), wdata_q, wstrb_q));
+        SEL_LOOP_CTRL: begin
+          qp_step_q       <= loop_ctrl_write[5:0];
+          fit_spread_q    <= loop_ctrl_write[11:8];
+          xi2_share_q     <= loop_ctrl_write[15:12];
+          target_spread_q <= loop_ctrl_write[19:16];
+        end
         SEL_THRESH: begin
           for (int class_index = 0; class_index < 3; class_index++) begin
             for (int entry = 0; entry < 5; entry++) begin
@@ -122,6 +149,10 @@ module mrc_regs_global
     regs_gcfg.p0_max = p0_max_q;
     regs_gcfg.block_cap = block_cap_q;
     regs_gcfg.fallback_qp = fallback_qp_q;
+    regs_gcfg.qp_step = qp_step_q;
+    regs_gcfg.fit_spread = fit_spread_q;
+    regs_gcfg.xi2_share = xi2_share_q;
+    regs_gcfg.target_spread = target_spread_q;
     regs_gcfg.initqp_thresh = thresh_q;
     regs_gcfg.initqp_qp = initqp_q;
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -140,6 +171,7 @@ module mrc_regs_global
       SEL_P0_MAX: global_rdata = 32'(p0_max_q);
       SEL_BLOCK_CAP: global_rdata = 32'(block_cap_q);
       SEL_FALLBACK_QP: global_rdata = 32'(fallback_qp_q);
+      SEL_LOOP_CTRL: global_rdata = loop_ctrl;
       SEL_THRESH: begin
         for (int class_index = 0; class_index < 3; class_index++) begin
           for (int entry = 0; entry < 5; entry++) begin

@@ -15,6 +15,7 @@ package mrc_regs_pkg;
     SEL_P0_MAX,
     SEL_BLOCK_CAP,
     SEL_FALLBACK_QP,
+    SEL_LOOP_CTRL,
     SEL_THRESH,
     SEL_INITQP,
     SEL_SIGMA,

@@ -5,31 +5,42 @@ module mrc_alloc_checker
 #(
     parameter int unsigned JOB_CYCLES_MAX = 262  // longest frame job, hand-off to done
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic           [         1:0] ctx_phase,
-    input logic                          alloc_ctx_req_valid,
-    input mrc_ctx_req_t                  alloc_ctx_req,
-    input logic                          fit_alloc_job_valid,
-    input mrc_job_t                      fit_alloc_job,
-    input logic                          alloc_fit_job_ready,
-    input logic                          alloc_fit_job_done_valid,
-    input logic           [STREAM_W-1:0] alloc_fit_job_done_stream,
-    input logic                          alloc_regs_shadow_valid,
-    input logic                          alloc_ledger_update_valid,
-    input logic                          alloc_regs_job_done_valid,
-    input logic           [STREAM_W-1:0] alloc_regs_job_done_stream,
-    input logic                          alloc_regs_commit_done_valid,
-    input logic           [STREAM_W-1:0] alloc_regs_commit_done_stream,
-    input logic                          commit_report,
-    input logic                          commit_held,
-    input logic                          budget_done_valid,
-    input mrc_budget_lo_t                budget_done_lo,
-    input logic                          share_write,
-    input logic           [ LEVEL_W-1:0] share_level,
-    input logic                          adjust_valid,
-    input logic           [ LEVEL_W-1:0] adjust_level,
-    input logic           [ LEVEL_W-1:0] record_level
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic           [           1:0]               ctx_phase,
+    input logic                                          alloc_ctx_req_valid,
+    input mrc_ctx_req_t                                  alloc_ctx_req,
+    input logic                                          fit_alloc_job_valid,
+    input mrc_job_t                                      fit_alloc_job,
+    input logic                                          alloc_fit_job_ready,
+    input logic                                          alloc_fit_job_done_valid,
+    input logic           [  STREAM_W-1:0]               alloc_fit_job_done_stream,
+    input logic                                          alloc_regs_shadow_valid,
+    input logic                                          alloc_ledger_update_valid,
+    input logic                                          alloc_regs_job_done_valid,
+    input logic           [  STREAM_W-1:0]               alloc_regs_job_done_stream,
+    input logic                                          alloc_regs_commit_done_valid,
+    input logic           [  STREAM_W-1:0]               alloc_regs_commit_done_stream,
+    input logic                                          commit_report,
+    input logic                                          commit_held,
+    input logic                                          budget_done_valid,
+    input mrc_budget_lo_t                                budget_done_lo,
+    input logic                                          share_write,
+    input logic           [   LEVEL_W-1:0]               share_level,
+    input logic                                          adjust_valid,
+    input logic           [   LEVEL_W-1:0]               adjust_level,
+    input logic           [   LEVEL_W-1:0]               record_level,
+    input logic           [      QP_W-1:0]               qp_step,
+    input logic           [           3:0]               target_spread,
+    input logic                                          target_valid,
+    input logic           [  TARGET_W-1:0]               target,
+    input logic           [NUM_LEVELS-1:0][TARGET_W-1:0] even,
+    input logic                                          qp_valid,
+    input logic           [      QP_W-1:0]               frame_qp,
+    input logic           [      QP_W-1:0]               qp_min,
+    input logic           [      QP_W-1:0]               qp_max,
+    input logic                                          prev_valid,
+    input logic           [      QP_W-1:0]               prev_qp
 );
 
   logic armed;
@@ -144,8 +155,7 @@ module mrc_alloc_checker
 
   assert property (@(posedge clk) disable iff (!armed)
       alloc_ctx_req_valid && alloc_ctx_req.bank == BANK_BUDGET
-      |-> alloc_ctx_req.addr[CTX_ADDR_W-1:2] == (CTX_ADDR_W - 2)'(job_q.stream) &&
-          alloc_ctx_req.addr[1:0] <= WORD_COMMIT)
+      |-> alloc_ctx_req.addr[CTX_ADDR_W-1:2] == (CTX_ADDR_W - 2)'(job_q.stream))
   else $error("mrc_alloc_checker: budget access to a stream without a job");
 
   // COMMIT
@@ -201,6 +211,51 @@ module mrc_alloc_checker
                             budget_done_lo.left[4] <= LEFT_W'(8))
   else $error("mrc_alloc_checker: more frames left in a level than an HGOP holds");
 
+  // TARGET BOUND AND QP STEP
+  logic [TARGET_W-1:0] target_even;
+  longint target_spread_bits;
+  longint target_low;
+  longint target_high;
+  int qp_low;
+  int qp_high;
+
+  always_comb begin
+    target_even = '0;
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      if (record_level == LEVEL_W'(l)) begin
+        target_even = even[l];
+      end
+    end
+  end
+
+  assign target_spread_bits = (longint'(target_even) * longint'(target_spread)) >>> 4;
+  assign target_low = longint'(target_even) - target_spread_bits;
+  assign target_high = longint'(target_even) + target_spread_bits;
+  assign qp_low = int'(prev_qp) - int'(qp_step);
+  assign qp_high = int'(prev_qp) + int'(qp_step);
+
+  assert property (@(posedge clk) disable iff (!armed)
+      target_valid |-> longint'(target) >= target_low && longint'(target) <= target_high)
+  else
+    $error(
+        "mrc_alloc_checker: target %0d outside %0d to %0d of its level's even share",
+        target,
+        target_low,
+        target_high
+    );
+
+  // The stream's limits come last, so only they may take a QP past the step.
+  assert property (@(posedge clk) disable iff (!armed)
+      qp_valid && prev_valid |-> (int'(frame_qp) >= qp_low && int'(frame_qp) <= qp_high) ||
+                                 frame_qp == qp_min || frame_qp == qp_max)
+  else
+    $error(
+        "mrc_alloc_checker: frame QP %0d more than %0d from the previous %0d",
+        frame_qp,
+        qp_step,
+        prev_qp
+    );
+
 endmodule
 
 bind mrc_alloc mrc_alloc_checker u_mrc_alloc_checker (
@@ -228,5 +283,16 @@ bind mrc_alloc mrc_alloc_checker u_mrc_alloc_checker (
     .share_level                  (u_budget.share_level),
     .adjust_valid                 (u_budget.adjust_valid),
     .adjust_level                 (u_budget.adjust_level),
-    .record_level                 (u_budget.level_q)
+    .record_level                 (u_budget.level_q),
+    .qp_step                      (regs_gcfg.qp_step),
+    .target_spread                (regs_gcfg.target_spread),
+    .target_valid                 (budget_target_valid),
+    .target                       (budget_target),
+    .even                         (budget_limit_q.even),
+    .qp_valid                     (qp_valid),
+    .frame_qp                     (qp_frame_qp),
+    .qp_min                       (cfg.qp_min),
+    .qp_max                       (cfg.qp_max),
+    .prev_valid                   (level_prev_valid),
+    .prev_qp                      (level_prev_qp)
 );

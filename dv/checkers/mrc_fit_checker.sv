@@ -43,7 +43,10 @@ module mrc_fit_checker
     input logic                                        back_level_write,
     input logic                                        start_level_write,
     input logic                                        log_xi1_lookup,
-    input logic                                        log_offset_lookup
+    input logic                                        log_offset_lookup,
+    input logic         [            3:0]              xi2_share,
+    input logic         [           27:0]              engine_sum_s,
+    input logic         [            4:0]              engine_count
 );
 
   logic armed;
@@ -267,6 +270,28 @@ module mrc_fit_checker
           engine_model.sigma != '0 || mrc_fit.back_word_q.model.sigma == '0)
   else $error("mrc_fit_checker: fit computed and stored a zero sigma");
 
+  // A stored model keeps sigma within 0.25 to 4.0 and xi2 within 0 to XMAX,
+  // XMAX = min((floor(SS / n) * m) >> 4, 2^23 - 1). SS is the same in every
+  // pass of the job, so the last pass's sum serves.
+  longint xi2_bound;
+
+  assign xi2_bound = (engine_count == '0) ? 0 :
+      ((longint'(engine_sum_s) / longint'(engine_count)) * longint'(xi2_share)) >>> 4;
+
+  a_engine_bounds :
+  assert property (@(posedge clk) disable iff (!armed)
+      engine_done && engine_fitted |->
+          engine_model.sigma >= SIGMA_W'(1024) && engine_model.sigma <= SIGMA_W'(16384) &&
+          engine_model.xi2 >= 0 && longint'(engine_model.xi2) <= xi2_bound &&
+          engine_model.xi2 <= 24'sh7FFFFF)
+  else
+    $error(
+        "mrc_fit_checker: fit stored sigma %0d and xi2 %0d, xi2 bound %0d",
+        engine_model.sigma,
+        engine_model.xi2,
+        xi2_bound
+    );
+
   assign level_write = fit_ctx_req_valid && fit_ctx_req.write && fit_ctx_req.bank == BANK_LEVEL;
 
   a_level_writer :
@@ -358,5 +383,8 @@ bind mrc_fit mrc_fit_checker #(
     .back_level_write         (back_state_q == BACK_HANDOFF),
     .start_level_write        (state_q == FIT_INIT_LEVELS || state_q == FIT_QUEUE),
     .log_xi1_lookup           (u_engine.u_log.xi1_valid),
-    .log_offset_lookup        (u_engine.u_log.stage_q[2] || u_engine.u_log.stage_q[3])
+    .log_offset_lookup        (u_engine.u_log.stage_q[2] || u_engine.u_log.stage_q[3]),
+    .xi2_share                (regs_gcfg.xi2_share),
+    .engine_sum_s             (u_engine.sum_s_q),
+    .engine_count             (u_engine.count_q)
 );
