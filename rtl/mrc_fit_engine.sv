@@ -723,10 +723,10 @@ module mrc_fit_engine
       state_q <= state_next;
       if (state_q == ENG_IDLE) begin
         step_q <= STEP_FIRST;
-      end else if (pass_launch && step_q == STEP_FIRST) begin
-        step_q <= STEP_SIGMA;
       end else if (state_q == ENG_SIG_CHECK) begin
         step_q <= STEP_FINAL;
+      end else if (pass_launch && step_q == STEP_FIRST) begin
+        step_q <= STEP_SIGMA;
       end
     end
   end
