@@ -645,15 +645,16 @@ Linear step
 
 A linear step fits xi1 and xi2 to the Z of a given sigma (equations 48 and
 49). It uses the sums over the n entries ``SZ = sum(Z)``, ``SS = sum(S)``,
-``SZZ = sum(Z * Z)`` and ``SZS = sum(Z * S)``, the held value h (the level's
-stored ``xi2``), and the fields ``fit_spread`` (k) and ``xi2_share`` (m) of
-``LOOP_CTRL``.
+``SZZ = sum(Z * Z)`` and ``SZS = sum(Z * S)``, the held value h (the
+``xi2`` stored for the level before this job, in both linear steps of a fit),
+and the fields ``fit_spread`` (k) and ``xi2_share`` (m) of ``LOOP_CTRL``.
 
 1. ``DET = n * SZZ - SZ * SZ`` and ``NUM = n * SZS - SZ * SS``.
 2. The step is singular if ``DET <= (n * SZZ) >> 10``. Identical Q values
    and statistics give DET = 0, and so does a set of entries whose Z are all
    0.
-3. The bound on xi2 is ``XMAX = (floor(SS / n) * m) >> 4``.
+3. The bound on xi2 is ``XMAX = min((floor(SS / n) * m) >> 4, 2^23 - 1)``,
+   so xi2 always fits s19.4.
 4. The step is near-singular if ``DET <= (SZ * SZ) >> k``. Because
    ``DET / SZ^2`` is the variance of Z over the square of its mean, this is
    a relative spread of Z of at most 2^(-k/2). Such a step takes
@@ -682,7 +683,15 @@ of the content, not by the model. A fit that moved both along that valley
 gave models with xi1 near a tenth and xi2 near half of the bits, which
 predicted the level's next frame poorly once its QP moved. The bounds keep
 xi2 a minor part of the bits, as the model's intercept for the bits that do
-not depend on Q (headers and side information), and never negative.
+not depend on Q (headers and side information), and never negative. The
+cap of 2^23 - 1 binds only for a large ``xi2_share`` with a mean above
+2^27 / m bits per block.
+
+The reset ``fit_spread`` of 8 makes a step near-singular at a relative
+spread of Z of at most 2^-4 (6.25%). Z goes as Q^(-1/2), so that is about
+2 QP between two clusters of entries, and a history with an ordinary spread
+of QP takes the paper's three steps. A k of 4 held xi2 and sigma in most
+steady histories, which reduced the fit to a fit of xi1 alone.
 
 Steps
 ~~~~~
@@ -692,19 +701,20 @@ Let g0 be the level's stored ``sigma``.
 1. If n < 2, the fit is singular.
 2. Run a linear step with the Z of g0.
 3. Sigma step (equation 52). If step 2 was near-singular, the sigma step is
-   skipped and ``g1 = g0``. Otherwise, with ``(rq, rs)`` and xi2 of step 2,
+   skipped and g1 starts as g0. Otherwise, with ``(rq, rs)`` and xi2 of step 2,
    form for each entry ``d = S - xi2``,
    ``U = sgn(d) * min(scale(|d| * rq, -rs), 2^20 - 1)`` (u.12 with sign,
    (S - xi2)/xi1) and ``T = (U * U) >> 8`` (u.16). Then
    ``SN = sum((T - B) * A)`` and ``SD = sum(A * A)``.
 
-   * If SD = 0, sigma is kept: ``g1 = g0``.
+   * If SD = 0, g1 starts as g0.
    * Else if SN <= 0, the fit is non-physical.
    * Else, with ``(qs, ss) = ratio(SN, SD)``,
      ``g1 = min(scale(qs, 12 - ss), 65535)``. If g1 = 0, the fit is
      non-physical.
 
-   Then ``g1 = clamp(g1, 1024, 16384)``, which is sigma from 0.25 to 4.0.
+   Step 3 ends, in every case, with ``g1 = clamp(g1, 1024, 16384)``, which
+   is sigma from 0.25 to 4.0.
 4. Run a linear step with the Z of g1.
 
 If any step is singular or non-physical, the level keeps ``sigma``, ``xi2``
@@ -720,9 +730,11 @@ results of step 4 are stored:
 Sigma weighs sqrt(VOD) against sqrt(MAD), so it only moves the model where
 the two differ from frame to frame, and a noisy history lets sigma and xi1
 trade along a valley of equal fit. The range 0.25 to 4.0 stops that walk
-before one of the two statistics drops out of the model. The clamp also
-applies to a default outside the range once a fit completes. A near-singular
-history cannot tell sigma either, so the step keeps it.
+before one of the two statistics drops out of the model. A near-singular
+history cannot tell sigma either, so the sigma step is skipped, but the clamp
+still applies, so a default outside the range (``DEF_SIGMA`` is u4.12) is
+brought into it by the first fit that gets past step 2, and step 4
+then runs with the clamped sigma.
 
 MAD and VOD predictors
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -826,7 +838,8 @@ and the first frame of a new structure after a commit (see Commit). Frame r
 sits at position ``p = (r - a) mod G`` of its HGOP, and its HGOP has index
 ``h = floor((r - a) / G) mod hgops`` in its intra period. The frame's level l
 is that of position p in the table under Coding structure. Record r begins an
-HGOP when p = 0, and an intra period when also h = 0. With
+HGOP when p = 0, and an intra period when also h = 0. The record's step slot
+s is I if it begins an intra period and l otherwise. With
 ``L = gop_log2``, an HGOP holds ``N_l`` frames of level l: one of level 0,
 ``2^(l - 1)`` of each level l from 1 to L, and none above L.
 
@@ -868,16 +881,16 @@ State
      - u31
      - even share of level l's budget in the current HGOP, the centre of the
        target bound
-   * - ``qprev[l]``
+   * - ``qprev[s]``, s = 0 to 4 and I
      - u6
-     - ``frame_qp`` of the last prepared record of level l
-   * - ``qvalid[l]``
+     - ``frame_qp`` of the last record of slot s whose QP the model gave
+   * - ``qvalid[s]``
      - 1 bit
-     - ``qprev[l]`` holds a value
+     - ``qprev[s]`` holds a value
 
 The start sets every field to 0 and the anchor to frame 0. The magnitudes stay
 below 2^45, so the fields never wrap. A commit leaves ``xoff`` as it is, and
-its rate and structure group clears every ``qvalid[l]``.
+its rate and structure group clears all six ``qvalid[s]``.
 
 Model offset
 ~~~~~~~~~~~~
@@ -989,8 +1002,8 @@ Preparing record r
    ``lx = clamp(log2_xi1 + xoff, -2^19, 2^19 - 1)`` from the level's
    ``log2_xi1``:
 
-   * if ``TB <= xi2``, ``frame_qp = qp_max`` and the steps below are
-     skipped;
+   * if ``TB <= xi2``, ``frame_qp = qp_max``, the step limit is skipped
+     and the step state is left as it was;
    * else if ``hist_count = 0``, the initial-QP rule below gives q, so only
      a record prepared before any frame of its level has completed takes it
      (the paper's rule for the first frame of a level, widened by the
@@ -1002,9 +1015,9 @@ Preparing record r
      which is step 8 of Block QP with the frame's prediction.
 
    The step limit then applies with the field ``qp_step`` (z) of
-   ``LOOP_CTRL``: if ``qvalid[l]``,
-   ``q = clamp(q, qprev[l] - z, qprev[l] + z)``. Last come the stream's
-   limits, ``frame_qp = clamp(q, qp_min, qp_max)``.
+   ``LOOP_CTRL`` and the record's slot s: if ``qvalid[s]``,
+   ``q = clamp(q, qprev[s] - z, qprev[s] + z)``, whichever rule gave q. Last
+   come the stream's limits, ``frame_qp = clamp(q, qp_min, qp_max)``.
 
    The initial-QP rule (equation 43) is
    ``qp0 = INITQP_QP[n]``, where n is the number of thresholds i (0 to 4) of
@@ -1014,29 +1027,50 @@ Preparing record r
    ``INITQP_QP[0]``. Then ``q = qp0`` for level 0 and ``qp0 + l + 1``
    above it. Resolution class 3 uses the thresholds of class 2.
 
-   Every record then sets ``qprev[l] = frame_qp`` and ``qvalid[l] = 1``,
-   whichever rule gave its QP.
+   A record whose q came from the model (the last two rules, NP = 0
+   included) then sets ``qprev[s] = frame_qp`` and ``qvalid[s] = 1``. A
+   record forced to ``qp_max`` and a record of the initial-QP rule leave
+   ``qprev[s]`` and ``qvalid[s]`` as they were. In practice the initial-QP
+   rule runs only while ``qvalid[s]`` is 0, because only a model record
+   writes a slot, and a level has model records only once its history holds
+   an entry.
 
    The step limit keeps a poor model from swinging a level's QP between
    neighbouring frames of the level. Such a swing misses the target of both
    frames, and the history it leaves (two far-apart QPs with the noise of
    one frame each) drives the next fit further off. The frame-level rate
-   control that the paper builds on, the JVT basic-unit scheme ("Adaptive
-   basic unit layer rate control for JVT", JVT-G012) as carried in the JM
-   reference software, clamps each frame's QP to within a programmable
-   change of the previous frame's QP (``RCMaxQPChange``) after the QP
-   limits, and that change is 4 by default. We count the step between
-   successive frames of one temporal level, because the levels' QPs differ
-   by design, and those frames lie 2 to 16 frames apart. The reset value of
-   ``qp_step`` is therefore 8, twice the JM default, so that the QP of a
-   level whose frames lie far apart can still follow the content's drift
-   within a few of its frames. The first record of a
-   level after a start or after a structure change is not limited, because
-   the level has no previous QP under that structure. A change of weights
-   or QP limits keeps ``qprev``, and the limits still apply last, so new
-   limits take effect at once. A target at or below xi2 gives ``qp_max``
-   whatever the step, because the model then cannot reach the target at
-   any QP. A ``qp_step`` of 51 or more never binds.
+   control that the paper builds on, the scheme of "Adaptive basic unit
+   layer rate control for JVT" as carried in the JM reference software,
+   limits the change of QP between consecutive frames (``RCMaxQPChange``),
+   and that change is 4 by default. We count the step between successive
+   frames of one slot, because the levels' QPs differ by design, and those
+   frames lie 1 to 16 frames apart. The reset value of ``qp_step`` is 16,
+   so that the QP of a level whose frames lie 16 apart can follow the
+   content's drift within one or two of its frames. In a closed loop
+   against the plant of the accuracy requirement, run on the reference
+   model outside the testbench, a step of 8 missed the error ratio of the
+   requirement in about half of the intra periods at G = 16, and a step of
+   16 in few of them. At G = 4 and 8 the two steps did alike.
+
+   I frames have a slot of their own. An I frame's target is several times
+   a P frame's by weight, so the model asks for a QP far below that of the
+   last P frame, and a limit against the P frame would cost the I frame its
+   target in every intra period. Each I frame is therefore limited against
+   the previous I frame, and each P frame against the previous P frame.
+
+   A record forced to ``qp_max`` and a record of the initial-QP rule do not
+   take a QP from the model, so neither becomes the reference of the limit.
+   A forced ``qp_max`` thus gives way at once when the target recovers,
+   instead of stepping down from 51 over several of the level's frames, and
+   the first model QP of a level is limited against no QP that the model
+   did not choose. A target at or below xi2 gives ``qp_max`` whatever the
+   step, because the model then cannot reach the target at any QP.
+
+   The first model record of a slot after a start or after a structure
+   change is not limited, because the slot has no previous QP under that
+   structure. A commit keeps ``qprev`` until its rate and structure group
+   applies at the next intra period, which clears every ``qvalid``. The QP
+   limits apply after the step limit, so new limits take effect at once.
 
 The record then takes T, ``frame_qp``, the level's ``sigma`` and ``xi2``,
 ``lx`` as its ``log2_xi1``, and ``cprev`` as Frame records lists. Step 4
@@ -1121,7 +1155,7 @@ Global registers
    * - 0x0034
      - ``LOOP_CTRL``
      - RW
-     - 0x00084408
+     - 0x00084810
      - [5:0] qp_step, [11:8] fit_spread, [15:12] xi2_share, [19:16]
        target_spread
    * - 0x0040 + 4 * (5c + i)
@@ -1175,14 +1209,14 @@ Global registers
      - meaning
      - used by
    * - ``qp_step``
-     - 8
-     - largest change of ``frame_qp`` between successive records of one
-       level
+     - 16
+     - largest change of ``frame_qp`` between successive model records of
+       one slot
      - Preparing record r, step 8
    * - ``fit_spread``
-     - 4
+     - 8
      - k, a linear step is near-singular at a relative spread of Z of at
-       most 2^(-k/2) (25% at reset)
+       most 2^(-k/2) (6.25% at reset)
      - Linear step, step 4
    * - ``xi2_share``
      - 4
@@ -1193,8 +1227,22 @@ Global registers
      - b, frame targets within b/16 of the level's even share of the HGOP
      - Preparing record r, step 5
 
-The fields are read by every job and start work while it runs, so firmware
-writes ``LOOP_CTRL`` only while no stream is STARTING or ACTIVE.
+Every value of a field is legal and acts as the formulas give. Some ends of
+the ranges turn a rule off or pin it:
+
+* ``qp_step`` 0 holds each slot at its first model QP, and 51 or more never
+  binds;
+* ``fit_spread`` 10 to 15 never fires, because the singular test of step 2
+  then always fires first, so those values turn the near-singular rule off;
+* ``xi2_share`` 0 forces xi2 = 0;
+* ``target_spread`` 0 gives every frame of a level exactly ``Tmid[l]``.
+
+Every stream's jobs and start work read ``LOOP_CTRL``, the ``DEF_*`` and
+the ``INITQP_*`` registers while they run, so firmware writes these only
+while no stream is STARTING or ACTIVE. A write at any other time has no
+defined effect on the QPs. The fields are global,
+so one value serves every stream and its structure, and a stream's loop
+cannot be retuned without stopping all of them. This is a known limitation.
 
 The threshold defaults are the paper's (Section V, equation 45): class 0 (QCIF
 and smaller) 77, 102, 128, 154, 179; class 1 (up to CIF) 77, 179, 256, 358,
@@ -1374,10 +1422,10 @@ step 1 of the first record r >= f + 2 that the group waits for:
 * rate and structure (``BITS_PER_FRAME``, G, ``hgops``, N, resolution class
   and ``BUF_SIZE``) at the first record that begins an intra period. That
   record becomes the anchor of the positions, ``hgops_begun`` restarts from 0
-  and every ``seeded[l]`` and ``qvalid[l]`` is cleared, so the next two
-  HGOPs have uniform targets and the first record of each level has no step
-  limit. The buffer drains the new ``BITS_PER_FRAME`` from the frame end of
-  frame r on and checks overflow against the new ``BUF_SIZE`` for feedback
+  and every ``seeded[l]`` and all six ``qvalid[s]`` are cleared, so the next
+  two HGOPs have uniform targets and the first model record of each slot has
+  no step limit. The buffer drains the new ``BITS_PER_FRAME`` from the frame
+  end of frame r on and checks overflow against the new ``BUF_SIZE`` for feedback
   accepted after the frame end of frame r - 1.
 
 Whether a record begins an HGOP or an intra period is decided with the
