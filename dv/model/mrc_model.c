@@ -11,6 +11,8 @@ enum {
   MAX_PORTS = 4,
   MAX_STREAMS = 64,
   NUM_LEVELS = 5,
+  STEP_SLOTS = 6,
+  STEP_SLOT_I = 5,
   NUM_CLASSES = 3,
   NUM_THRESHOLDS = 5,
   TAG_SLOTS = 512,
@@ -91,7 +93,8 @@ static int64_t reading_signed_word(uint32_t word) { return (int64_t)(int32_t)wor
 
 // LOOP_CTRL fields
 #define LOOP_CTRL_MASK 0x000FFF3Fu
-#define LOOP_CTRL_RESET 0x00084408u
+#define LOOP_CTRL_RESET 0x00084810u
+#define XI2_MAX ((1LL << 23) - 1)
 #define SIGMA_LOW 1024
 #define SIGMA_HIGH 16384
 static uint32_t loop_qp_step(void);
@@ -179,8 +182,8 @@ typedef struct {
   int64_t xoff;                       // s3.12
   double twin_xoff;                   // log2 of the twin's xi1 factor
   int64_t even[NUM_LEVELS];           // Tmid
-  uint32_t qp_prev[NUM_LEVELS];       // qprev
-  int qp_valid[NUM_LEVELS];           // qvalid
+  uint32_t qp_prev[STEP_SLOTS];       // qprev, levels 0 to 4 and I
+  int qp_valid[STEP_SLOTS];           // qvalid
 } budget_state;
 
 typedef struct {
@@ -576,7 +579,7 @@ static int twin_fit_xi(const twin_point points[], int count, double sigma, doubl
     sum_zz += z * z;
   }
   double det = count * sum_zz - sum_z * sum_z;
-  double bound = (sum_s / count) * loop_xi2_share() / 16.0;
+  double bound = fmin((sum_s / count) * loop_xi2_share() / 16.0, XI2_MAX / 16.0);
   if (!(det > 1e-9 * count * sum_zz)) return 0;
   *near_singular = det <= sum_z * sum_z / (double)(1u << loop_fit_spread());
   if (*near_singular) {
@@ -1212,7 +1215,7 @@ static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, int
   int64_t det = n * szz - sz * sz;
   int64_t num = n * szs - sz * ss;
   if (det <= ((n * szz) >> 10)) return FIT_SINGULAR;
-  int64_t bound = (floor_div(ss, n) * (int64_t)loop_xi2_share()) >> 4;
+  int64_t bound = min64((floor_div(ss, n) * (int64_t)loop_xi2_share()) >> 4, XI2_MAX);
 
   out->near_singular = det <= ((sz * sz) >> loop_fit_spread());
   if (out->near_singular) {
@@ -1444,37 +1447,42 @@ static void alloc_step7_provisional_charge(budget_state* b, uint32_t level, uint
   b->pending_target[record & 1] = target;
 }
 
+// Only a QP that the model gave becomes the reference of the step limit, so a
+// forced qp_max or an initial-rule QP leaves the slot as it was.
 static uint32_t alloc_step8_frame_qp(stream_state* s, const level_state* lv, uint32_t level,
-                                     int64_t target, int64_t numerator) {
+                                     uint32_t slot, int64_t target, int64_t numerator) {
   const stream_config* cfg = &s->cfg;
   budget_state* b = &s->budget;
   int64_t per_block = 16 * target / cfg->blocks;
   int64_t qp;
   uint32_t frame_qp;
+  int from_model = 1;
 
-  if (per_block <= lv->xi2) {
-    frame_qp = cfg->qp_max;
+  if (per_block <= lv->xi2) return cfg->qp_max;
+
+  if (lv->history_count == 0) {
+    qp = initial_frame_qp(cfg, level);
+    from_model = 0;
+  } else if (numerator == 0) {
+    qp = cfg->qp_min;
   } else {
-    if (lv->history_count == 0) {
-      qp = initial_frame_qp(cfg, level);
-    } else if (numerator == 0) {
-      qp = cfg->qp_min;
-    } else {
-      int64_t x = per_block - lv->xi2;
-      int64_t lq = log2_fixed((uint64_t)numerator) - 6 * 4096 -
-                   2 * (log2_fixed((uint64_t)x) - 4 * 4096 - offset_log2_xi1(b, lv));
-      int64_t q12 = 6 * lq + 4 * 4096;
-      qp = clamp64(shift_right_floor(q12 + 2048, 12), 0, 63);
-    }
-    if (b->qp_valid[level]) {
-      int64_t step = loop_qp_step();
-      qp = clamp64(qp, (int64_t)b->qp_prev[level] - step, (int64_t)b->qp_prev[level] + step);
-    }
-    frame_qp = (uint32_t)clamp64(qp, cfg->qp_min, cfg->qp_max);
+    int64_t x = per_block - lv->xi2;
+    int64_t lq = log2_fixed((uint64_t)numerator) - 6 * 4096 -
+                 2 * (log2_fixed((uint64_t)x) - 4 * 4096 - offset_log2_xi1(b, lv));
+    int64_t q12 = 6 * lq + 4 * 4096;
+    qp = clamp64(shift_right_floor(q12 + 2048, 12), 0, 63);
   }
 
-  b->qp_prev[level] = frame_qp;
-  b->qp_valid[level] = 1;
+  if (b->qp_valid[slot]) {
+    int64_t step = loop_qp_step();
+    qp = clamp64(qp, (int64_t)b->qp_prev[slot] - step, (int64_t)b->qp_prev[slot] + step);
+  }
+  frame_qp = (uint32_t)clamp64(qp, cfg->qp_min, cfg->qp_max);
+
+  if (from_model) {
+    b->qp_prev[slot] = frame_qp;
+    b->qp_valid[slot] = 1;
+  }
   return frame_qp;
 }
 
@@ -1502,7 +1510,8 @@ static void prepare_record(stream_state* s, uint64_t record, long long cycle) {
   rec->level = level;
   rec->target = target;
   rec->blocks = s->cfg.blocks;
-  rec->frame_qp = alloc_step8_frame_qp(s, lv, level, target, numerator);
+  uint32_t slot = position == 0 && hgop == 0 ? (uint32_t)STEP_SLOT_I : level;
+  rec->frame_qp = alloc_step8_frame_qp(s, lv, level, slot, target, numerator);
   rec->qp_min = s->cfg.qp_min;
   rec->qp_max = s->cfg.qp_max;
   rec->sigma = lv->sigma;

@@ -126,7 +126,7 @@ static void test_register_map(void) {
   expect_read(10, 0x0024, 0xFFFFFF, 0xFFFFFFFFu);
   expect_read(12, 0x002C, 4, 0xFFFFFFFFu);
   expect_read(14, 0x0030, 32, 0xFFFFFFFFu);
-  expect_read(15, 0x0034, 0x00084408u, 0xFFFFFFFFu);
+  expect_read(15, 0x0034, 0x00084810u, 0xFFFFFFFFu);
   expect_read(16, 0x0040 + 4 * 7, 256, 0xFFFFFFFFu);
   expect_read(18, 0x0040 + 4 * 14, 768, 0xFFFFFFFFu);
   expect_read(20, 0x0080 + 4 * 3, 25, 0xFFFFFFFFu);
@@ -712,6 +712,28 @@ static void fit_case_held(const char* name, uint32_t g0, int64_t held, const uin
   expect(what, lv->qp_last, rows[count - 1][1]);
 }
 
+// Sigma, xi2 and the fit count alone, for cases about the bounds.
+static void fit_bounds_case(const char* name, uint32_t g0, int64_t held, const uint32_t rows[][4],
+                            int count, uint32_t sigma, int64_t xi2, uint32_t fits) {
+  stream_state* s = &model.streams[0];
+  level_state* lv = &s->levels[0];
+  ledger_frame lf;
+  char what[96];
+  memset(lv, 0, sizeof(*lv));
+  memset(&lf, 0, sizeof(lf));
+  lv->sigma = g0;
+  lv->xi2 = held;
+  lv->log2_xi1 = 0x7000;
+  for (int i = 0; i < count; i++) put_history(lv, rows[i][0], rows[i][1], rows[i][2], rows[i][3]);
+  fit_level(s, lv, &lf, 0);
+  snprintf(what, sizeof(what), "%s sigma", name);
+  expect(what, lv->sigma, sigma);
+  snprintf(what, sizeof(what), "%s xi2", name);
+  expect(what, lv->xi2, xi2);
+  snprintf(what, sizeof(what), "%s fits", name);
+  expect(what, lv->fits, fits);
+}
+
 static void fit_case_from(const char* name, uint32_t g0, const uint32_t rows[][4], int count,
                           uint32_t sigma, int64_t xi2, int64_t log2_xi1, uint32_t fits,
                           uint32_t mad_pred, uint32_t vod_pred) {
@@ -727,6 +749,7 @@ static void fit_case(const char* name, const uint32_t rows[][4], int count, uint
 static void test_fit(void) {
   begin_case("model fit");
   mrcm_init(4, 64);
+  model.regs.loop_ctrl = 0x00084408u;  // fit_spread 4
 
   // QP 4, 10, 12.5 and 16 give A = 524288, 524288, 306575 and 524288 (the
   // third from e = -2, m = 149, E = 49052). Step 2 with sigma 1.0 has
@@ -796,6 +819,29 @@ static void test_fit(void) {
   fit_case_held("held xi2", 4096, 80, narrow, 4, 4096, 80, 27388, 1, ~0u, 0);
   fit_case_held("held xi2 above its bound", 4096, 2000, narrow, 4, 4096, 411, 25986, 1, ~0u, 0);
   fit_case_held("held xi2 below zero", 4096, -50, narrow, 4, 4096, 0, 27682, 1, ~0u, 0);
+
+  model.regs.loop_ctrl = 0x00084810u;
+
+  // QP 30 and 32 alternating: Z is 2^(1/12) apart, a relative spread of
+  // 5.8%, so at k = 8 both linear steps are near-singular. The sigma step is
+  // skipped, and the clamp still brings g0 = 8.0 to 4.0 and g0 = 0.125 to
+  // 0.25. The held xi2 of 0 stays.
+  static const uint32_t close[4][4] = {
+      {1700, 480, 256, 4096}, {1500, 512, 256, 4096}, {1700, 480, 256, 4096}, {1500, 512, 256, 4096}};
+  fit_bounds_case("sigma clamp after a near-singular step", 0x8000, 0, close, 4, 16384, 0, 1);
+  fit_bounds_case("sigma raised after a near-singular step", 512, 0, close, 4, 1024, 0, 1);
+
+  // Bits near 2^20 per block with xi2_share 15. VOD 0 gives SD = 0, so sigma
+  // stays 1.0. The intercept of the full fit is near 15,000,000 (in .4) and
+  // 15/16 of the mean is 14,203,125, both above 2^23 - 1, so XMAX and xi2
+  // take the cap of 8,388,607 and xi1 is fitted alone.
+  static const uint32_t large[4][4] = {{15300000, 320, 256, 0},
+                                       {15200000, 448, 256, 0},
+                                       {15100000, 576, 256, 0},
+                                       {15000000, 704, 256, 0}};
+  model.regs.loop_ctrl = 0x0008F810u;
+  fit_bounds_case("XMAX at its cap", 4096, 0, large, 4, 4096, (1 << 23) - 1, 1);
+  model.regs.loop_ctrl = 0x00084810u;
   end_case();
 }
 
@@ -907,54 +953,86 @@ static void test_allocation(void) {
     expect("sensitivity", alloc_step4_sensitivity(lv, &numerator), -1739);
     expect("predicted numerator", numerator, 768);
     memset(&s->budget, 0, sizeof(s->budget));
-    expect("frame QP from the model", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    expect("frame QP from the model", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 27);
     expect("qprev after a record", s->budget.qp_prev[1], 27);
     expect("qvalid after a record", s->budget.qp_valid[1], 1);
     lv->xi2 = 1920;
-    expect("frame QP at xi2", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 45);
-    expect("qprev after the xi2 rule", s->budget.qp_prev[1], 45);
+    expect("frame QP at xi2", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 45);
+    expect("qprev kept by a forced record", s->budget.qp_prev[1], 27);
+    expect("qvalid kept by a forced record", s->budget.qp_valid[1], 1);
+
+    // TB = 1920 just above xi2 = 1919 asks for QP 63, which the step of 8
+    // holds at 27 + 8, not at the forced 45.
     lv->xi2 = 1919;
-    expect("frame QP above xi2", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 51 - 6);
+    expect("model QP after a forced record", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 35);
     lv->xi2 = 0;
     s->budget.qp_valid[1] = 0;
-    expect("frame QP with a zero numerator", alloc_step8_frame_qp(s, lv, 1, 12000, 0), 10);
+    expect("frame QP with a zero numerator", alloc_step8_frame_qp(s, lv, 1, 1, 12000, 0), 10);
 
     // Step limit 4 around qprev: the model's 27 from 35 down to 31, from 19
     // up to 23, and from 31 or 23 within reach. Other levels are apart.
     model.regs.loop_ctrl = 0x00084404u;
     s->budget.qp_prev[1] = 35;
-    expect("frame QP step down at the limit", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 31);
-    expect("frame QP within the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    expect("frame QP step down at the limit", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 31);
+    expect("frame QP within the step", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 27);
     s->budget.qp_prev[1] = 19;
-    expect("frame QP step up at the limit", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 23);
+    expect("frame QP step up at the limit", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 23);
     s->budget.qp_prev[1] = 23;
-    expect("frame QP at the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    expect("frame QP at the step", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 27);
     s->budget.qp_prev[2] = 50;
     s->budget.qp_valid[2] = 1;
-    expect("first frame of level 3", alloc_step8_frame_qp(s, lv, 3, 12000, numerator), 27);
+    expect("first frame of level 3", alloc_step8_frame_qp(s, lv, 3, 3, 12000, numerator), 27);
     expect("level 2 untouched", s->budget.qp_prev[2], 50);
 
     // The stream's limits come after the step: qprev 8 below qp_min 10.
     s->budget.qp_prev[1] = 8;
     s->cfg.qp_min = 15;
-    expect("QP limit after the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 15);
+    expect("QP limit after the step", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 15);
     s->cfg.qp_min = 10;
     s->budget.qp_prev[1] = 2;
-    expect("step from 2 up to 6, then qp_min", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 10);
+    expect("step from 2 up to 6, then qp_min", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 10);
 
     // qp_step 0 holds the level's QP, and 51 never binds.
     model.regs.loop_ctrl = 0x00084400u;
     s->budget.qp_prev[1] = 40;
-    expect("frame QP at step 0", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 40);
+    expect("frame QP at step 0", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 40);
     model.regs.loop_ctrl = 0x00084433u;
-    expect("frame QP at step 51", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 27);
+    expect("frame QP at step 51", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 27);
     model.regs.loop_ctrl = 0x00084408u;
 
     // The xi2 rule ignores the step: qprev 20, target at xi2.
     s->budget.qp_prev[1] = 20;
     lv->xi2 = 1920;
-    expect("xi2 rule beyond the step", alloc_step8_frame_qp(s, lv, 1, 12000, numerator), 45);
+    expect("xi2 rule beyond the step", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 45);
     lv->xi2 = 0;
+
+    // I frames against I frames, at the reset step of 16: the model's 27
+    // from an I frame at 50 gives 34, with the P slot at 27 untouched, and
+    // the next P frame is limited against 27, not against the I frame.
+    model.regs.loop_ctrl = 0x00084810u;
+    s->budget.qp_prev[0] = 27;
+    s->budget.qp_valid[0] = 1;
+    s->budget.qp_prev[STEP_SLOT_I] = 50;
+    s->budget.qp_valid[STEP_SLOT_I] = 1;
+    expect("I frame against the previous I", alloc_step8_frame_qp(s, lv, 0, STEP_SLOT_I, 12000, numerator), 34);
+    expect("qprev of the I slot", s->budget.qp_prev[STEP_SLOT_I], 34);
+    expect("qprev of the P slot kept", s->budget.qp_prev[0], 27);
+    s->budget.qp_prev[0] = 5;
+    expect("P frame against the previous P", alloc_step8_frame_qp(s, lv, 0, 0, 12000, numerator), 21);
+    expect("qprev of the I slot after a P", s->budget.qp_prev[STEP_SLOT_I], 34);
+
+    // An initial-rule record (hist_count 0) leaves the slot: cleared stays
+    // cleared, and a set slot keeps its QP.
+    lv->history_count = 0;
+    s->budget.qp_valid[1] = 0;
+    s->budget.qp_prev[1] = 0;
+    alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator);
+    expect("qvalid kept by an initial-rule record", s->budget.qp_valid[1], 0);
+    s->budget.qp_valid[1] = 1;
+    s->budget.qp_prev[1] = 33;
+    alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator);
+    expect("qprev kept by an initial-rule record", s->budget.qp_prev[1], 33);
+    lv->history_count = 1;
   }
 
   // Model offset. One entry at QP 4 (Q = 1) with MAD and VOD of 1.0 gives
@@ -987,7 +1065,7 @@ static void test_allocation(void) {
     s->cfg.qp_min = 10;
     s->cfg.qp_max = 45;
     s->budget.qp_valid[1] = 0;
-    expect("frame QP with the offset", alloc_step8_frame_qp(s, lv, 1, 12000, 768), 28);
+    expect("frame QP with the offset", alloc_step8_frame_qp(s, lv, 1, 1, 12000, 768), 28);
     s->budget.xoff = -4 * 4096;
     lv->log2_xi1 = -(1 << 19) + 100;
     expect("offset slope at its clamp", offset_log2_xi1(&s->budget, lv), -(1 << 19));
@@ -1000,7 +1078,9 @@ static void test_allocation(void) {
   // {2183, 1091, 1092}. Record 8 opens a period with P = -66 + 8000 and
   // H = 3967, and levels 0 and 1 take all of their budget from there. Level
   // 2's xi2 of 532 puts record 2 (TB = 532) at qp_max 45. Record 3 (TB = 534)
-  // takes the initial-QP rule, 35 + 3, within the step of 8 from 45. Every
+  // takes the initial-QP rule, 35 + 3, unlimited because neither record
+  // writes the step state of level 2. Record 8 begins a period and writes
+  // the I slot, and level 0's own slot keeps the QP of record 4. Every
   // target lies within Tmid +- Tmid / 2 of its level.
   {
     static const int bits[8] = {2000, 1000, 300, 400, 2183, 1091, 546, 546};
@@ -1008,7 +1088,7 @@ static void test_allocation(void) {
     uint32_t words[SHADOW_WORDS] = {0x022D0A22u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
                                     0x10204080u, 0x0810u};
     long long cycle = 1;
-    int qp, status;
+    int qp, status, p_frame_qp = -1;
     write_ok(cycle++, 0x0018, 100);
     write_ok(cycle++, 0x001C, 50);
     write_ok(cycle++, 0x00A4 + 32, 532);
@@ -1022,7 +1102,9 @@ static void test_allocation(void) {
       if (f == 2 || f == 3) {
         snprintf(what, sizeof(what), "frame QP of frame %d", f);
         expect(what, find_record(&model.streams[6], (uint64_t)f)->frame_qp, f == 2 ? 45 : 38);
+        expect("level 2 slot after forced and initial records", model.streams[6].budget.qp_valid[2], 0);
       }
+      if (f == 5) p_frame_qp = (int)find_record(&model.streams[6], 4)->frame_qp;
       int id = mrcm_request(cycle, 2, 6, f, 0, 256, 1024, 0, &qp, &status);
       mrcm_response(2, id, 0x040 + f);
       mrcm_feedback(cycle + 10, 2, 0x040 + f, 6, f, 0, bits[f]);
@@ -1031,6 +1113,10 @@ static void test_allocation(void) {
     }
     expect("target of frame 8", record_target(6, 8), targets[8]);
     expect("target of frame 9", record_target(6, 9), targets[9]);
+    expect("I slot written by record 8", model.streams[6].budget.qp_valid[STEP_SLOT_I], 1);
+    expect("I slot holds record 8", model.streams[6].budget.qp_prev[STEP_SLOT_I],
+           find_record(&model.streams[6], 8)->frame_qp);
+    expect("P slot holds record 4", model.streams[6].budget.qp_prev[0], p_frame_qp);
     expect("protocol faults", mrcm_protocol_faults(), 0);
   }
   end_case();
