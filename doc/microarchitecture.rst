@@ -344,8 +344,8 @@ field of that job. A flush drops the pending commit.
   record begins an HGOP (weights and limits) or an intra period (rate and
   structure). Both tests use the position counters as read, which follow the
   structure in force before the commit. Weights and limits go first.
-* The rate group clears ``hgops_begun`` and ``seeded`` and restarts the
-  position counters, rewrites the stream word and sends
+* The rate group clears ``hgops_begun``, ``seeded`` and the six ``qvalid``
+  bits and restarts the position counters, rewrites the stream word and sends
   ``alloc_ledger_update_*`` (the new ``BITS_PER_FRAME`` and ``BUF_SIZE``).
   The ledger takes both over at the stream's next frame end, which is that
   of frame r - 1. That frame end still drains the old rate, and only feedback
@@ -355,6 +355,46 @@ field of that job. A flush drops the pending commit.
   so ``CTRL.commit`` clears in the cycle ``JOB_FRAME`` shows that job.
 
 A start writes word 2 with no commit.
+
+Loop limits
+-----------
+
+The four fields of ``LOOP_CTRL`` reach ``mrc_fit`` and ``mrc_alloc`` in
+``mrc_gcfg_t`` and are used as they stand while a job runs.
+
+The fit engine adds the near-singular rule and the xi2 bound to its linear
+step:
+
+* The near-singular threshold ``(SZ * SZ) >> k`` is taken from the square of
+  SZ that DET already needs, in the same stage as DET and NUM.
+* XMAX needs ``floor(SS / n)``. SS is the same for every sigma, so the
+  engine's divider forms it once per job, starting with the products of the
+  first step and running while that step's ratios do. The xi2 divide of a
+  later step waits for it, and so does a first step that holds xi2.
+* A step that holds xi2, or whose x falls outside 0 to XMAX, takes three
+  more states (n * xi2, X = SS - n * xi2 and the test X > 0) and then the
+  ratio pair X / SZ and SZ / X from the shared ratio unit.
+* A first step that holds xi2 skips the sigma pass. Sigma is clamped to
+  1024 to 16384 as it is loaded for the last pass, in every case.
+
+Budget word 3 holds ``Tmid`` of the five levels and ``qprev`` and
+``qvalid`` of the six step slots (197 bits). ``mrc_alloc`` reads it between
+words 0 and 1, so its data is in before a rate group clears ``qvalid``, and
+writes it after word 1. The HGOP split writes ``Tmid`` with each level's
+share. N_l is a power of two, so the divide is a shift of the share's
+magnitude.
+
+``mrc_alloc_budget`` forms ``e = (M * b) >> 4`` while it waits for the
+sensitivity and the bounds M - e and M + e one cycle later, and clamps the
+target in one more state before the spend. A record with no budget left
+(Tr = 0) spends one extra cycle to wait for the bounds.
+
+``mrc_alloc_qp`` applies the step limit and then the stream's limits in one
+more stage. The QP rules before it already clamp to the stream's limits,
+which gives the same QP. A clamp to the limits, then to the step, then to
+the limits again equals the clamp to the step and then to the limits,
+whatever the two intervals. Only a QP from the model inversion writes its
+slot's ``qprev``, as ``qp_model`` tells ``mrc_alloc``.
 
 Context memory
 --------------
@@ -410,8 +450,8 @@ clients ever share a bank in one cycle.
      - 1 x fakeram7_256x256
 
 The budget words of a stream are the period and level counts with the model
-offset (word 0), the level budgets (word 1) and a carried commit (word 2).
-Word 3 is unused.
+offset (word 0), the level budgets (word 1), a carried commit (word 2) and
+the even shares with the step-limit state (word 3).
 
 The ledger pools are ``mrc_ram_1r1w`` instances of 384 x 60, three
 fakeregfile_128x64 each, and the shadow configuration is one

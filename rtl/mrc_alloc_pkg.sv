@@ -1,4 +1,4 @@
-// Budget state of a stream, kept as three words of the budgets bank.
+// Budget state of a stream, kept as four words of the budgets bank.
 package mrc_alloc_pkg;
   import mrc_pkg::*;
 
