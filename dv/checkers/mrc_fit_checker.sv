@@ -258,6 +258,38 @@ module mrc_fit_checker
   else $error("mrc_fit_checker: job withdrawn or changed before alloc took it");
 
   // MODEL FIT
+  // Engine time of each fit, start to done
+  int unsigned engine_cycles_q;
+  longint unsigned engine_jobs_q;
+  longint unsigned engine_total_q;
+  int unsigned engine_longest_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_cycles_q  <= 0;
+      engine_jobs_q    <= 0;
+      engine_total_q   <= 0;
+      engine_longest_q <= 0;
+    end else if (engine_start) begin
+      engine_cycles_q <= 1;
+    end else if (engine_done) begin
+      engine_jobs_q  <= engine_jobs_q + 1;
+      engine_total_q <= engine_total_q + longint'(engine_cycles_q);
+      if (engine_cycles_q > engine_longest_q) begin
+        engine_longest_q <= engine_cycles_q;
+      end
+    end else if (engine_busy) begin
+      engine_cycles_q <= engine_cycles_q + 1;
+    end
+  end
+
+  final begin
+    if (engine_jobs_q != 0) begin
+      $display("mrc_fit_checker: %0d fits, %0d engine cycles on average, %0d at most",
+               engine_jobs_q, engine_total_q / engine_jobs_q, engine_longest_q);
+    end
+  end
+
   a_engine_start_idle :
   assert property (@(posedge clk) disable iff (!armed) engine_start |-> !engine_busy)
   else $error("mrc_fit_checker: fit started while the engine is busy");
