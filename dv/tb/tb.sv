@@ -285,6 +285,7 @@ module tb;
       "commit_load": fork test_commit_load(); join
       "commit_sensitivity": fork test_commit_sensitivity(); join
       "accuracy": fork test_accuracy(); join
+      "loop_limits": fork test_loop_limits(); join
       "timeout_edges": fork test_timeout_edges(); join
       "commit_structure": fork test_commit_structure(); join
       "debug_reads": fork test_debug_reads(); join

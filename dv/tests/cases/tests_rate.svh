@@ -195,44 +195,74 @@ localparam real ACCURACY_PERIODS = 0.90;
 localparam real ACCURACY_TWIN = 0.99;
 localparam int ACCURACY_BLOCKS = 99;
 localparam int ACCURACY_PERIOD = 32;
-localparam int ACCURACY_QP_STEP = 8;  // LOOP_CTRL at its reset value
+localparam int ACCURACY_QP_STEP = 16;  // LOOP_CTRL at its reset value
 localparam int ACCURACY_TARGET_SPREAD = 8;
-localparam int ACCURACY_LOOP_CTRL = 'h0008_4400 | ACCURACY_QP_STEP | (ACCURACY_TARGET_SPREAD << 16);
+localparam int ACCURACY_LOOP_CTRL = 'h0000_4800 | ACCURACY_QP_STEP | (ACCURACY_TARGET_SPREAD << 16);
 
-// The frame QP of a record may differ from that of the level's previous record by at most
-// qp_step, unless the target at or below xi2 forced qp_max. Each level's targets in one HGOP lie
-// within Tmid +- Tmid * b / 16, so the largest is at most (16 + b) / (16 - b) times the smallest.
-function automatic void check_loop_limits(int s, int frames, int gop, output int step[5],
-                                          output real spread[5]);
+// Step limit and target bound as seen in the records. A record that begins an intra period is
+// limited against the previous such record (slot 5), every other one against the previous one of
+// its level. A record whose target per block is at or below xi2 was forced to qp_max, and is
+// neither checked nor taken as the next one's reference. The records do not say which records
+// took the initial-QP rule, so a record whose level has no frame at least two frames before it
+// (no history entry when it was prepared) counts as one. This holds only while every frame adds
+// its entry, as in the tests that call this. A rate and structure commit clears the references
+// at the frames listed in clear. Each level's targets in one HGOP lie within Tmid +- Tmid * b / 16.
+function automatic void check_loop_limits(int s, int frames, int gop, int period, int blocks,
+                                          int qp_step, int target_spread, int clear[$],
+                                          output int step[6], output real spread[5],
+                                          output int forced, output int after_forced);
   frame_record_t record;
-  int previous[5];
-  bit seen[5];
+  int previous[6];
+  bit seen[6];
+  bit was_forced[6];
+  bit level_done[5];
   longint high[5];
   longint low[5];
   longint per_block;
+  int slot;
   int change;
 
-  for (int l = 0; l < 5; l++) begin
+  forced = 0;
+  after_forced = 0;
+  for (int l = 0; l < 6; l++) begin
     step[l] = 0;
-    spread[l] = 1.0;
     seen[l] = 1'b0;
+    was_forced[l] = 1'b0;
+  end
+  for (int l = 0; l < 5; l++) begin
+    spread[l] = 1.0;
+    level_done[l] = 1'b0;
   end
   for (int f = 0; f < frames; f++) begin
-    if (!frame_records[s].exists(f)) continue;
-    record = frame_records[s][f];
-    per_block = (16 * record.target) / ACCURACY_BLOCKS;
-    if (seen[record.level] && per_block > record.xi2) begin
-      change = record.frame_qp - previous[record.level];
-      if (change < 0) change = -change;
-      if (change > step[record.level]) step[record.level] = change;
-      if (change > ACCURACY_QP_STEP) begin
-        note_mismatch($sformatf("stream %0d frame %0d: frame QP %0d after %0d at level %0d, the step limit is %0d",
-                                s, f, record.frame_qp, previous[record.level], record.level,
-                                ACCURACY_QP_STEP));
+    if (f >= 2 && frame_records[s].exists(f - 2)) level_done[frame_records[s][f - 2].level] = 1'b1;
+    foreach (clear[i]) begin
+      if (clear[i] == f) begin
+        for (int l = 0; l < 6; l++) seen[l] = 1'b0;
       end
     end
-    previous[record.level] = record.frame_qp;
-    seen[record.level] = 1'b1;
+    if (!frame_records[s].exists(f)) continue;
+    record = frame_records[s][f];
+    slot = f % period == 0 ? 5 : record.level;
+    per_block = (16 * record.target) / blocks;
+    if (per_block <= record.xi2) begin
+      forced++;
+      was_forced[slot] = 1'b1;
+      continue;
+    end
+    if (!level_done[record.level]) continue;
+    if (seen[slot]) begin
+      change = record.frame_qp - previous[slot];
+      if (change < 0) change = -change;
+      if (change > step[slot]) step[slot] = change;
+      if (change > qp_step) begin
+        note_mismatch($sformatf("stream %0d frame %0d: frame QP %0d after %0d in slot %0d, the step limit is %0d",
+                                s, f, record.frame_qp, previous[slot], slot, qp_step));
+      end
+    end
+    if (was_forced[slot]) after_forced++;
+    was_forced[slot] = 1'b0;
+    previous[slot] = record.frame_qp;
+    seen[slot] = 1'b1;
   end
 
   for (int first = 0; first + gop <= frames; first += gop) begin
@@ -248,7 +278,7 @@ function automatic void check_loop_limits(int s, int frames, int gop, output int
     end
     for (int l = 0; l < 5; l++) begin
       if (high[l] < 0) continue;
-      if (high[l] * (16 - ACCURACY_TARGET_SPREAD) > low[l] * (16 + ACCURACY_TARGET_SPREAD)) begin
+      if (high[l] * (16 - target_spread) > low[l] * (16 + target_spread)) begin
         note_mismatch($sformatf("stream %0d HGOP from frame %0d: level %0d targets from %0d to %0d, beyond the bound",
                                 s, first, l, low[l], high[l]));
       end
@@ -293,8 +323,11 @@ task automatic test_accuracy();
   real ratio;
   real deviation;
   real twin_share;
-  int step[5];
+  int step[6];
   real spread[5];
+  int forced;
+  int after_forced;
+  int clear[$];
   string line;
 
   periods = 10;
@@ -355,8 +388,9 @@ task automatic test_accuracy();
     end
     $display("accuracy at G = %0d: %0d of %0d intra periods within %0.2f", 4 << s, passing,
              periods, ACCURACY_RATIO);
-    check_loop_limits(s, frames, 4 << s, step, spread);
-    line = "";
+    check_loop_limits(s, frames, 4 << s, ACCURACY_PERIOD, ACCURACY_BLOCKS, ACCURACY_QP_STEP,
+                      ACCURACY_TARGET_SPREAD, clear, step, spread, forced, after_forced);
+    line = $sformatf(" I %0d,", step[5]);
     for (int l = 0; l <= 2 + s; l++) line = {line, $sformatf(" %0d", step[l])};
     line = {line, ", target spread per level"};
     for (int l = 0; l <= 2 + s; l++) line = {line, $sformatf(" %0.2f", spread[l])};
@@ -480,4 +514,66 @@ task automatic test_identical_q();
   $display("identical Q: %0d records kept the defaults while held, %0d records after the release carry a fit, %0d QPs moved",
            kept, refitted, released);
   if (refitted == 0) note_mismatch("the fit never resumed after the release");
+endtask
+
+// LOOP LIMITS AWAY FROM RESET
+// One stream at G = 4 with two HGOPs per period and I, P and B weights of 8.0, 2.0 and 1.0, so
+// the I frames' QPs lie far below the P frames'. A rate commit written in frame 12 drops the
+// rate to 1/64 at record 16, where a target per block at or below xi2 forces qp_max, and a
+// second one in frame 28 restores it at record 32, where the model takes over again from
+// cleared step state.
+localparam int LIMITS_BLOCKS = 32;
+localparam int LIMITS_PERIOD = 8;
+localparam int LIMITS_FRAMES = 48;
+localparam int LIMITS_QP_STEP = 2;
+localparam int LIMITS_TARGET_SPREAD = 2;
+localparam int LIMITS_LOOP_CTRL = LIMITS_QP_STEP | (2 << 8) | (12 << 12) | (LIMITS_TARGET_SPREAD << 16);
+
+task automatic limits_commit(int frame, int bits_per_frame);
+  apb_command command;
+  while (stream_frame[0] != frame) @(negedge clk);
+  apb_write(stream_reg(0, OFFSET_BITS_PER_FRAME), bits_per_frame);
+  apb_access(1'b1, stream_reg(0, OFFSET_CTRL), CTRL_ENABLE | CTRL_COMMIT, 'hF, command);
+  $display("rate commit of %0d bits per frame accepted @%0d in frame %0d", bits_per_frame,
+           command.accept_cycle, stream_frame[0]);
+endtask
+
+task automatic test_loop_limits();
+  int rate;
+  int step[6];
+  real spread[5];
+  int forced;
+  int after_forced;
+  int clear[$];
+
+  reset_block();
+  set_guard(2000);
+  set_fb_timeout(1800);
+  apb_write(REG_LOOP_CTRL, LIMITS_LOOP_CTRL);
+  apb_check(REG_LOOP_CTRL);
+  rate = default_rate(0, LIMITS_BLOCKS);
+  config_stream(0, 0, LIMITS_BLOCKS, rate, 2, 0, 10, 51, 2, LIMITS_PERIOD / 4);
+  apb_write(stream_reg(0, OFFSET_WEIGHTS_A), 32'h10_10_20_80);
+  apb_write(stream_reg(0, OFFSET_WEIGHTS_B), 32'h0000_1010);
+  start_stream(0);
+  wait_active(0, 1);
+  watchdog_edges = total_edges + longint'(LIMITS_FRAMES) * LIMITS_BLOCKS * 200 + 100000;
+  record_capture = 1'b1;
+  start_traffic(0, 1, LIMITS_FRAMES, FE_FREE);
+  limits_commit(12, rate / 64);
+  limits_commit(28, rate);
+  while (!traffic_done()) @(negedge clk);
+  fe_mode = FE_OFF;
+  wait_quiet();
+  check_registers(0, 1);
+
+  // Both commits are carried by frame end 12 or 13 (28 or 29) and apply at the next period.
+  clear.push_back(16);
+  clear.push_back(32);
+  check_loop_limits(0, LIMITS_FRAMES, 4, LIMITS_PERIOD, LIMITS_BLOCKS, LIMITS_QP_STEP,
+                    LIMITS_TARGET_SPREAD, clear, step, spread, forced, after_forced);
+  $display("loop limits: largest step I %0d, levels %0d %0d %0d, %0d forced records, %0d model records after one",
+           step[5], step[0], step[1], step[2], forced, after_forced);
+  if (forced == 0) note_mismatch("no record was forced to qp_max, so that path went unchecked");
+  if (after_forced == 0) note_mismatch("no model record followed a forced one in its slot");
 endtask
