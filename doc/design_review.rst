@@ -414,3 +414,83 @@ findings and what was done.
      - low
      - renamed to ``guard_cycles`` and the comments corrected
      - none needed
+
+Loop stability review
+---------------------
+
+The fit conditioning, the frame-QP step limit and the target bound were
+worked through the specification by hand and with a short script of the
+fit's integer formulas, without the RTL or the model. The rows below are the
+faults found, and the ambiguities whose two readings gave different numbers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - a ``fit_spread`` of 4 made a history near-singular at a relative
+       spread of Z up to 25% (about 9 QP between two clusters), so steady
+       histories held xi2 and sigma and the fit reduced to xi1 alone
+     - high
+     - reset 8, near-singular at 6.25% (about 2 QP)
+     - model self-test (register reset, sigma clamp after a near-singular
+       step at k = 8), ``accuracy`` at the reset value (a known issue for
+       its error-ratio figure)
+   * - a record forced to ``qp_max`` set the step reference to 51, so after
+       an overspent HGOP level 0 took three HGOPs to come back
+     - medium
+     - forced and initial-rule records leave ``qprev`` and ``qvalid``
+     - model self-test (a forced record, an initial-rule record, and a
+       stream of G = 4 with both), ``loop_limits`` (a known issue until the
+       RTL has the rule)
+   * - I and P frames shared level 0's step reference, so an I frame whose
+       target is several times a P frame's lost up to half its target in
+       every intra period
+     - medium
+     - six slots, one per level and one for I frames
+     - model self-test (I against I with the P slot apart, the I slot of a
+       stream's intra period), ``loop_limits`` with I 8.0 and P 2.0,
+       ``accuracy``
+   * - ``LOOP_CTRL`` is global, and a write while streams run has no
+       defined outcome
+     - medium, accepted
+     - the firmware contract of the default registers is stated, and
+       per-stream tuning is a known limitation
+     - none, because the contract binds firmware and no test writes the
+       register while a stream runs
+   * - XMAX could exceed the s19.4 range of xi2 at a large ``xi2_share``
+     - medium
+     - XMAX capped at 2^23 - 1
+     - model self-test (XMAX at its cap at m = 15 with bits near 2^20 per
+       block). The top level cannot reach it, because the plant's bits stay
+       far below that mean, and the fit testbench has no such case yet
+   * - field values with no stated range (``qp_step`` 0, ``fit_spread`` 10
+       and above)
+     - low
+     - the ranges and what their ends do are stated, no change of behaviour
+     - model self-test (``qp_step`` 0 and 51, ``target_spread`` 0 and 15)
+   * - the frames of one level were said to lie 2 to 16 frames apart
+     - low
+     - 1 to 16
+     - none needed
+   * - the rationale cited a document by its number
+     - low
+     - cited by title only, and the default change of 4 checked against the
+       reference software's configuration table
+     - none needed
+   * - the sigma clamp read as part of the skipped sigma step
+     - ambiguity
+     - the clamp ends step 3 in every case
+     - model self-test (g0 of 8.0 and 0.125 after a near-singular step)
+   * - the held xi2 of step 4 read as the xi2 that step 2 produced
+     - ambiguity
+     - h is the xi2 stored before the job, in both linear steps
+     - model self-test (held xi2 within, above and below its bounds), by
+       the model's code path only
+   * - whether a forced record sets ``qprev``
+     - ambiguity
+     - it does not (as the second fault)
+     - as the second fault

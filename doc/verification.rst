@@ -259,10 +259,22 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        target, bits, frame QP, mean block QP and the record's sigma, xi1 and
        xi2. Every record is also checked against ``LOOP_CTRL``, which the
        test writes at its reset value: the frame QP moves by at most
-       ``qp_step`` from the level's previous record unless the target is at
-       or below xi2, and the targets of one level in one HGOP lie within
+       ``qp_step`` from the previous model record of its slot (I frames
+       apart from level 0's P frames), and records forced to ``qp_max`` or
+       taken as initial-rule records (a level with no frame two or more
+       frames earlier) are neither checked nor taken as references. The
+       targets of one level in one HGOP lie within
        (16 + b) / (16 - b) of each other. The largest step and target spread
        per level are printed beside the error ratio
+   * - ``loop_limits``
+     - one stream at G = 4, two HGOPs per period, 32 blocks, weights I 8.0,
+       P 2.0 and B 1.0, ``LOOP_CTRL`` at qp_step 2, fit_spread 2,
+       xi2_share 12 and target_spread 2, 48 frames with rate commits in
+       frames 12 (to 1/64 of the rate) and 28 (back)
+     - every response against the model, through forced ``qp_max`` records
+       and the model records after them. The records are checked as in
+       ``accuracy`` at these limits, and the test fails if no record was
+       forced or no model record followed a forced one in its slot
    * - ``identical_q``
      - one stream at G = 1 with the same statistics in every frame, held at
        QP 30 by ``qp_min = qp_max`` for 20 frames, then released to 10 to 51
