@@ -488,8 +488,8 @@ faults found, and the ambiguities whose two readings gave different numbers.
    * - the held xi2 of step 4 read as the xi2 that step 2 produced
      - ambiguity
      - h is the xi2 stored before the job, in both linear steps
-     - model self-test (held xi2 within, above and below its bounds), by
-       the model's code path only
+     - none. The held-xi2 cases of the model self-test are near-singular in
+       both steps, so they do not tell the two readings apart
    * - whether a forced record sets ``qprev``
      - ambiguity
      - it does not (as the second fault)
