@@ -396,6 +396,28 @@ the limits again equals the clamp to the step and then to the limits,
 whatever the two intervals. Only a QP from the model inversion writes its
 slot's ``qprev``, as ``qp_model`` tells ``mrc_alloc``.
 
+The job times with the limits in place, from the checkers' reports in
+``make test-top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - cycles
+     - test
+   * - longest fit engine run, start to done
+     - 176
+     - ``long_fit``
+   * - ``mrc_alloc`` frame job, mean and longest
+     - 129 and 164
+     - ``full_load``
+   * - last job of the frame end finished after it
+     - 18,770
+     - ``refit_bound``
+
+Word 3 costs every ``mrc_alloc`` job one read and one write slot (8
+cycles), and the target bound and the step limit one cycle each.
+
 Context memory
 --------------
 
