@@ -109,7 +109,8 @@ test-unit: $(UNIT_TB_LIST) $(UNIT_TEST_LIST)
 	  --build "$(call sim_build,$(UNIT_TB_LIST),$(UNIT_TB_TOP),)" \
 	  --run "$(call sim_run,$(UNIT_TB_LIST),$(UNIT_TB_TOP),)"
 
-# Each testbench of dv/unit has its own top and file list, and its own list of seeds.
+# Each testbench of dv/unit has its own top and file list, its own list of seeds and, where it
+# has one, its own list of known issues.
 bench_targets := $(addprefix test-bench-,$(BENCHES))
 
 .PHONY: $(bench_targets)
@@ -117,8 +118,8 @@ bench_targets := $(addprefix test-bench-,$(BENCHES))
 test-bench: $(bench_targets)
 
 $(bench_targets): test-bench-%:
-	$(RUN_TESTS) --suite $* --list dv/unit/$*/list --logs $(BUILD_DIR)/test/$* \
-	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	$(RUN_TESTS) --suite $* --list dv/unit/$*/list --known-issues dv/unit/$*/known_issues \
+	  --logs $(BUILD_DIR)/test/$* --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --build "$(call sim_build,dv/unit/$*/$*.f,mrc_$*_tb,)" \
 	  --run "$(call sim_run,dv/unit/$*/$*.f,mrc_$*_tb,)"
 

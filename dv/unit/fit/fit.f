@@ -15,4 +15,5 @@ rtl/mrc_fit_log.sv
 rtl/mrc_fit_engine.sv
 dv/macros/fakeregfile_128x64.sv
 dv/unit/fit/mrc_fit_golden_pkg.sv
+dv/unit/fit/mrc_fit_real_pkg.sv
 dv/unit/fit/mrc_fit_tb.sv

@@ -264,8 +264,10 @@ package mrc_fit_golden_pkg;
     return result;
   endfunction
 
+  // Out of line in Verilator, which would otherwise copy the whole fit into every job.
   function automatic golden_result_t fit(golden_entry_t entries[$], longint sigma, longint xi2,
                                          longint log2_xi1, longint fits);
+    /* verilator no_inline_task */
     golden_result_t result = fit_model(entries, sigma, xi2, log2_xi1, fits);
     model_offset(result, entries[entries.size()-1]);
     return result;

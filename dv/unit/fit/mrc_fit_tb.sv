@@ -4,6 +4,7 @@ module mrc_fit_tb;
 
   import mrc_pkg::*;
   import mrc_fit_golden_pkg::*;
+  import mrc_fit_real_pkg::*;
 
   localparam time CLOCK_PERIOD = 10ns;
   localparam int unsigned FIT_S_W = 24;
@@ -125,8 +126,9 @@ module mrc_fit_tb;
   end
 
   // JOB
-  task automatic run_job(golden_entry_t entries[$], longint sigma, longint xi2, longint log2_xi1,
-                         longint fits, logic half, int gap);
+  task automatic run_job(input golden_entry_t entries[$], input longint sigma, input longint xi2,
+                         input longint log2_xi1, input longint fits, input logic half,
+                         input int gap, output golden_result_t got);
     golden_result_t expected;
     int cycles;
     foreach (entries[i]) begin
@@ -160,6 +162,15 @@ module mrc_fit_tb;
       cycles++;
     end
     if (cycles > longest_job) longest_job = cycles;
+    got.fitted = done_fitted;
+    got.sigma = longint'(done_model.sigma);
+    got.xi2 = longint'($signed(done_model.xi2));
+    got.log2_xi1 = longint'($signed(done_model.log2_xi1));
+    got.fits = longint'(done_fits);
+    got.mad_pred = longint'(done_mad_pred);
+    got.vod_pred = longint'(done_vod_pred);
+    got.offset_valid = done_offset_valid;
+    got.offset = longint'(done_offset);
 
     expected = fit(entries, sigma, xi2, log2_xi1, fits);
     jobs++;
@@ -178,11 +189,13 @@ module mrc_fit_tb;
             MAD_W'(expected.mad_pred) || done_vod_pred != VOD_W'(expected.vod_pred)) begin
       errors++;
       if (errors < 20) begin
-        $error({"job %0d (n %0d): fitted %0d sigma %0d xi2 %0d log2_xi1 %0d fits %0d mad %0d ",
-                "vod %0d, expected %0d %0d %0d %0d %0d %0d %0d"}, jobs, entries.size(), done_fitted,
-                 done_model.sigma, $signed(done_model.xi2), $signed(done_model.log2_xi1), done_fits,
-                 done_mad_pred, done_vod_pred, expected.fitted, expected.sigma, expected.xi2,
-                 expected.log2_xi1, expected.fits, expected.mad_pred, expected.vod_pred);
+        $error("job %0d (n %0d): %s, expected %s", jobs, entries.size(),
+               $sformatf("fitted %0d sigma %0d xi2 %0d log2_xi1 %0d fits %0d mad %0d vod %0d",
+                         done_fitted, done_model.sigma, $signed(done_model.xi2),
+                         $signed(done_model.log2_xi1), done_fits, done_mad_pred, done_vod_pred),
+               $sformatf("%0d %0d %0d %0d %0d %0d %0d", expected.fitted, expected.sigma,
+                         expected.xi2, expected.log2_xi1, expected.fits, expected.mad_pred,
+                         expected.vod_pred));
       end
     end else if (done_offset_valid != expected.offset_valid ||
                  (expected.offset_valid && done_offset != XOFF_W'(expected.offset))) begin
@@ -246,35 +259,23 @@ module mrc_fit_tb;
     return entry;
   endfunction
 
-  initial begin
+  // FIT TEST
+  task automatic run_fit_test();
     golden_entry_t entries[$];
     golden_entry_t entry;
+    golden_result_t got;
     logic half;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    rst_n = 1'b0;
-    terms_valid = 1'b0;
-    terms_addr = '0;
-    terms_entry = '0;
-    start_valid = 1'b0;
-    start_half = 1'b0;
-    start_count = '0;
-    start_model = '0;
-    start_fits = '0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
     half = 1'b0;
 
     // one to three entries, then identical entries
     for (int count = 1; count <= 3; count++) begin
       plant_entries(entries, count, 0.1);
-      run_job(entries, 4096, 0, 32'h07000, 0, half, 0);
+      run_job(entries, 4096, 0, 32'h07000, 0, half, 0, got);
       half = !half;
     end
     entry   = '{bits: 5000, qp: 500, mad: 100, vod: 1000};
     entries = {entry, entry, entry, entry, entry};
-    run_job(entries, 4096, 16, 32'h07000, 3, half, 1);
+    run_job(entries, 4096, 16, 32'h07000, 3, half, 1, got);
     half = !half;
 
     // a sigma of 0 that SD = 0 keeps, because every VOD is 0, and the fit goes on
@@ -282,26 +283,26 @@ module mrc_fit_tb;
     for (int i = 0; i < 6; i++) begin
       entries.push_back('{bits: 4000 + 900 * i, qp: 560 - 32 * i, mad: 400 + 8 * i, vod: 0});
     end
-    run_job(entries, 0, 16, 32'h07000, 2, half, 0);
+    run_job(entries, 0, 16, 32'h07000, 2, half, 0, got);
     half = !half;
 
     // the largest and smallest values of every field
     entry = '{bits: 24'hFFFFFF, qp: 0, mad: 16'hFFFF, vod: 24'hFFFFFF};
     entries = {entry, entry};
     entries.push_back('{bits: 0, qp: 1023, mad: 0, vod: 0});
-    run_job(entries, 65535, 0, 0, 31, half, 0);
+    run_job(entries, 65535, 0, 0, 31, half, 0, got);
     half = !half;
     entries.delete();
     for (int i = 0; i < 16; i++)
-    entries.push_back(i[0] ? '{24'hFFFFFF, 0, 16'hFFFF, 24'hFFFFFF} : '{0, 1023, 0, 0});
-    run_job(entries, 1, -(1 << 23), -(1 << 19), 30, half, 3);
+      entries.push_back(i[0] ? '{24'hFFFFFF, 0, 16'hFFFF, 24'hFFFFFF} : '{0, 1023, 0, 0});
+    run_job(entries, 1, -(1 << 23), -(1 << 19), 30, half, 3, got);
     half = !half;
 
     // the rate model with noise, at every history length
     for (int index = 0; index < 300; index++) begin
       plant_entries(entries, $urandom_range(16, 2), (index % 3 == 0) ? 0.0 : 0.15);
       run_job(entries, $urandom_range(65535, 1), $urandom_range(800) - 100, $urandom_range(
-              40000, 10000), $urandom_range(31), half, $urandom_range(3));
+              40000, 10000), $urandom_range(31), half, $urandom_range(3), got);
       half = !half;
     end
 
@@ -318,7 +319,7 @@ module mrc_fit_tb;
         entries.push_back(entry);
       end
       run_job(entries, $urandom_range(65535, 1), $urandom_range(800) - 100, $urandom_range(
-              40000, 10000), $urandom_range(31), half, $urandom_range(1));
+              40000, 10000), $urandom_range(31), half, $urandom_range(1), got);
       half = !half;
     end
 
@@ -328,7 +329,7 @@ module mrc_fit_tb;
       entries.delete();
       for (int i = 0; i < count; i++) entries.push_back(random_entry());
       run_job(entries, $urandom_range(65535), int'($urandom()) >>> 8, int'($urandom()) >>> 12,
-              $urandom_range(31), half, $urandom_range(1));
+              $urandom_range(31), half, $urandom_range(1), got);
       half = !half;
     end
 
@@ -340,6 +341,463 @@ module mrc_fit_tb;
       $error("too few fitted (%0d), kept (%0d) or offset (%0d) jobs", fitted_jobs, kept_jobs,
              offset_jobs);
     end
+  endtask
+
+  // RECOVERY TEST
+  // Tolerances of the fitted model against the real-valued solution of the same three steps,
+  // and against the true parameters when the fit starts from the true sigma without noise.
+  // dv/unit/README.rst gives the reasons for each value.
+  localparam real REAL_SIGMA_TOL = 0.005;  // absolute
+  localparam real REAL_XI1_TOL = 1.0;  // percent
+  localparam real REAL_XI2_TOL = 0.5;  // bits per block
+  localparam real TRUE_SIGMA_TOL = 0.005;
+  localparam real TRUE_XI1_TOL = 1.0;
+  localparam real TRUE_XI2_TOL = 0.5;
+  localparam real LOOP_SIGMA_TOL = 0.01;
+  localparam real LOOP_XI1_TOL = 2.0;
+  localparam real LOOP_XI2_TOL = 1.0;
+  localparam int HISTORIES = 200;
+  int LOOP_FITS = 40;
+  localparam int RING = 16;
+
+  typedef struct {
+    real sigma;
+    real xi1;
+    real xi2;
+  } plant_t;
+
+  typedef struct {
+    int count;
+    real total;  // of magnitudes
+    real signed_total;
+    real worst;
+  } spread_t;
+
+  typedef struct {
+    spread_t sigma;
+    spread_t xi1;  // percent
+    spread_t xi2;
+    int fits;
+    int kept;
+  } deviation_t;
+
+  int recovery_failures;
+
+  function automatic void note(inout spread_t spread, input real value);
+    real magnitude = (value < 0.0) ? -value : value;
+    spread.count++;
+    spread.total += magnitude;
+    spread.signed_total += value;
+    if (magnitude > spread.worst) spread.worst = magnitude;
+  endfunction
+
+  function automatic real mean(spread_t spread);
+    return (spread.count == 0) ? 0.0 : spread.total / real'(spread.count);
+  endfunction
+
+  function automatic real bias(spread_t spread);
+    return (spread.count == 0) ? 0.0 : spread.signed_total / real'(spread.count);
+  endfunction
+
+  function automatic void clear(output deviation_t deviation);
+    deviation.sigma = '{0, 0.0, 0.0, 0.0};
+    deviation.xi1   = '{0, 0.0, 0.0, 0.0};
+    deviation.xi2   = '{0, 0.0, 0.0, 0.0};
+    deviation.fits  = 0;
+    deviation.kept  = 0;
+  endfunction
+
+  function automatic real_model_t stored_model(golden_result_t result);
+    real_model_t model;
+    model.fitted = result.fitted;
+    model.sigma = real'(result.sigma) / 4096.0;
+    model.xi1 = 2.0 ** (real'(result.log2_xi1) / 4096.0);
+    model.xi2 = real'(result.xi2) / 16.0;
+    return model;
+  endfunction
+
+  function automatic real_model_t plant_model(plant_t plant);
+    return '{1'b1, plant.sigma, plant.xi1, plant.xi2};
+  endfunction
+
+  // Records how far the model lies from the reference, and returns 0 when beyond a tolerance.
+  // This, show and model_entry stay out of line in Verilator, to keep the initial block small.
+  function automatic bit compare(inout deviation_t deviation, input real_model_t model,
+                                 input real_model_t reference, input real sigma_tol,
+                                 input real xi1_tol, input real xi2_tol);
+    /* verilator no_inline_task */
+    real sigma_off = model.sigma - reference.sigma;
+    real xi1_off = 100.0 * (model.xi1 / reference.xi1 - 1.0);
+    real xi2_off = model.xi2 - reference.xi2;
+    note(deviation.sigma, sigma_off);
+    note(deviation.xi1, xi1_off);
+    note(deviation.xi2, xi2_off);
+    return (sigma_off <= sigma_tol && sigma_off >= -sigma_tol && xi1_off <= xi1_tol &&
+            xi1_off >= -xi1_tol && xi2_off <= xi2_tol && xi2_off >= -xi2_tol);
+  endfunction
+
+  function automatic void show(string name, deviation_t deviation);
+    /* verilator no_inline_task */
+    $display("  %4d %4d  %7.4f %7.4f %7.4f  %6.2f %6.2f %6.2f  %6.2f %6.2f %6.2f  %s",
+             deviation.fits, deviation.kept, mean(deviation.sigma), bias(deviation.sigma),
+             deviation.sigma.worst, mean(deviation.xi1), bias(deviation.xi1), deviation.xi1.worst,
+             mean(deviation.xi2), bias(deviation.xi2), deviation.xi2.worst, name);
+  endfunction
+
+  function automatic void show_header(string name);
+    $display("%s", name);
+    $write("  fits kept    sigma: mean bias worst   xi1 %%: mean bias worst     ");
+    $display("xi2: mean bias worst  deviation of");
+  endfunction
+
+  // Worst deviation, in percent, of the model's bits from the bits of the entries.
+  function automatic real worst_bits_off(real_model_t model, golden_entry_t entries[$]);
+    real worst = 0.0;
+    foreach (entries[i]) begin
+      real a;
+      real b;
+      real bits = real'(entries[i].bits) / 16.0;
+      real off;
+      real_terms(entries[i], a, b);
+      off = 100.0 * (model.xi1 * $sqrt(model.sigma * a + b) + model.xi2 - bits) / bits;
+      if (off < 0.0) off = -off;
+      if (off > worst) worst = off;
+    end
+    return worst;
+  endfunction
+
+  function automatic real gauss();
+    return (uniform(0.0, 1.0) + uniform(0.0, 1.0) + uniform(0.0, 1.0) + uniform(0.0, 1.0) - 2.0) *
+        $sqrt(3.0);
+  endfunction
+
+  function automatic plant_t random_plant();
+    plant_t plant;
+    plant.sigma = uniform(0.85, 1.15);
+    plant.xi1   = uniform(100.0, 160.0);
+    plant.xi2   = uniform(3.0, 9.0);
+    return plant;
+  endfunction
+
+  // A history entry of the plant at a mean QP, with a mean MAD of 2 to 12 and a mean VOD of
+  // MAD^2 to 1.6 MAD^2. The bits follow the model of the entry's own field values.
+  function automatic golden_entry_t model_entry(plant_t plant, real qp, real noise);
+    /* verilator no_inline_task */
+    golden_entry_t entry;
+    real mad = uniform(2.0, 12.0);
+    real vod = mad * mad * uniform(1.0, 1.6);
+    real q;
+    real bits;
+    entry.qp = longint'($floor(qp * 16.0));
+    entry.mad = longint'($floor(mad * 16.0));
+    entry.vod = longint'($floor(vod * 16.0));
+    q = 2.0 ** ((real'(entry.qp) / 16.0 - 4.0) / 6.0);
+    bits = plant.xi1 *
+        $sqrt((plant.sigma * $sqrt(real'(entry.vod) / 16.0) + $sqrt(real'(entry.mad) / 16.0)) / q) +
+        plant.xi2;
+    bits = bits * (1.0 + noise * gauss());
+    if (bits < 0.0) bits = 0.0;
+    entry.bits = longint'($floor(bits * 16.0));
+    return entry;
+  endfunction
+
+  // QPs spread over 20 to 45, or all within 1 of each other.
+  function automatic void model_history(output golden_entry_t entries[$], input plant_t plant,
+                                        input int count, input real noise, input bit narrow);
+    real base = uniform(20.0, 44.0);
+    entries.delete();
+    for (int i = 0; i < count; i++) begin
+      entries.push_back(model_entry(
+                        plant, narrow ? base + uniform(0.0, 1.0) : uniform(20.0, 45.0), noise));
+    end
+  endfunction
+
+  // What the specification promises of every fit: a kept fit leaves the model and the count as
+  // they were, and a stored fit has a nonzero sigma and one more fit, saturating at 31.
+  function automatic void check_promises(golden_result_t got, longint sigma, longint xi2,
+                                         longint log2_xi1, longint fits);
+    if (!got.fitted && (got.sigma != sigma || got.xi2 != xi2 || got.log2_xi1 != log2_xi1 ||
+                        got.fits != fits)) begin
+      recovery_failures++;
+      $error("kept fit changed the model: sigma %0d xi2 %0d log2_xi1 %0d fits %0d", got.sigma,
+             got.xi2, got.log2_xi1, got.fits);
+    end
+    if (got.fitted && (got.sigma == 0 || got.fits != ((fits < 31) ? fits + 1 : 31))) begin
+      recovery_failures++;
+      $error("stored fit out of its bounds: sigma %0d fits %0d from %0d", got.sigma, got.fits,
+             fits);
+    end
+  endfunction
+
+  // Noise-free histories of 6 to 16 entries, fitted once from a stale sigma and once from the
+  // true sigma.
+  task automatic recover_exact(inout logic half);
+    golden_entry_t entries[$];
+    golden_result_t got;
+    deviation_t stale_real;
+    deviation_t true_real;
+    deviation_t true_plant;
+    deviation_t real_plant;
+    clear(stale_real);
+    clear(true_real);
+    clear(true_plant);
+    clear(real_plant);
+    for (int index = 0; index < HISTORIES; index++) begin
+      plant_t plant = random_plant();
+      longint stale_sigma = longint'($urandom_range(4710, 3482));
+      longint true_sigma = longint'($floor(plant.sigma * 4096.0 + 0.5));
+      real_model_t reference;
+      model_history(entries, plant, $urandom_range(16, 6), 0.0, 1'b0);
+
+      run_job(entries, stale_sigma, 0, 32'h07000, 0, half, 0, got);
+      half = !half;
+      reference = real_fit(entries, '{1'b0, real'(stale_sigma) / 4096.0, 0.0, 0.0});
+      stale_real.fits++;
+      if (!got.fitted || !reference.fitted) begin
+        recovery_failures++;
+        $error("noise-free history %0d from sigma %0d: fitted %0d, real-valued %0d", index,
+               stale_sigma, got.fitted, reference.fitted);
+      end else if (!compare(
+              stale_real, stored_model(got), reference, REAL_SIGMA_TOL, REAL_XI1_TOL, REAL_XI2_TOL
+          )) begin
+        recovery_failures++;
+        $error("noise-free history %0d from sigma %0d: %s", index, stale_sigma,
+               $sformatf("sigma %0d xi2 %0d log2_xi1 %0d against real-valued %f %f %f", got.sigma,
+                         got.xi2, got.log2_xi1, reference.sigma, reference.xi1, reference.xi2));
+      end
+
+      run_job(entries, true_sigma, 0, 32'h07000, 0, half, 0, got);
+      half = !half;
+      reference = real_fit(entries, '{1'b0, real'(true_sigma) / 4096.0, 0.0, 0.0});
+      true_real.fits++;
+      true_plant.fits++;
+      real_plant.fits++;
+      if (!got.fitted || !reference.fitted) begin
+        recovery_failures++;
+        $error("noise-free history %0d from the true sigma: fitted %0d, real-valued %0d", index,
+               got.fitted, reference.fitted);
+      end else begin
+        bit near_real;
+        bit near_plant;
+        void'(compare(real_plant, reference, plant_model(plant), 1.0, 1.0, 1.0));
+        near_real = compare(true_real, stored_model(got), reference, REAL_SIGMA_TOL, REAL_XI1_TOL,
+                            REAL_XI2_TOL);
+        near_plant = compare(
+            true_plant,
+            stored_model(
+                got
+            ),
+            plant_model(
+                plant
+            ),
+            TRUE_SIGMA_TOL,
+            TRUE_XI1_TOL,
+            TRUE_XI2_TOL
+        );
+        if (!near_real || !near_plant) begin
+          recovery_failures++;
+          $error("noise-free history %0d from the true sigma: %s and true %f %f %f",
+                 index, $sformatf("sigma %0d xi2 %0d log2_xi1 %0d against real-valued %f %f %f",
+                                  got.sigma, got.xi2, got.log2_xi1, reference.sigma, reference.xi1,
+                                  reference.xi2), plant.sigma, plant.xi1, plant.xi2);
+        end
+      end
+    end
+    show_header("Noise-free, QP 20 to 45");
+    show("stale sigma, against real-valued", stale_real);
+    show("true sigma, against real-valued", true_real);
+    show("true sigma, against the plant", true_plant);
+    show("real-valued from true sigma, plant", real_plant);
+  endtask
+
+  // Full rings with noise or a narrow QP spread, from a stale and from the true sigma. Only the
+  // promises of the specification are asserted.
+  task automatic recover_noisy(inout logic half, input string name, input real noise,
+                               input bit narrow);
+    golden_entry_t entries[$];
+    golden_result_t got;
+    deviation_t stale_plant;
+    deviation_t true_plant;
+    deviation_t real_plant;
+    deviation_t rtl_real;
+    clear(stale_plant);
+    clear(true_plant);
+    clear(real_plant);
+    clear(rtl_real);
+    for (int index = 0; index < HISTORIES; index++) begin
+      plant_t plant = random_plant();
+      longint stale_sigma = longint'($urandom_range(4710, 3482));
+      longint true_sigma = longint'($floor(plant.sigma * 4096.0 + 0.5));
+      longint start_xi2 = longint'($urandom_range(144, 48));
+      longint start_log2 = longint'($urandom_range(29950, 27210));
+      longint start_fits = longint'($urandom_range(31));
+      real_model_t reference;
+      model_history(entries, plant, RING, noise, narrow);
+      for (int pass = 0; pass < 2; pass++) begin
+        longint sigma = pass ? true_sigma : stale_sigma;
+        run_job(entries, sigma, start_xi2, start_log2, start_fits, half, 0, got);
+        half = !half;
+        check_promises(got, sigma, start_xi2, start_log2, start_fits);
+        reference = real_fit(entries, '{1'b0, real'(sigma) / 4096.0, 0.0, 0.0});
+        if (pass) begin
+          true_plant.fits++;
+          if (got.fitted)
+            void'(compare(true_plant, stored_model(got), plant_model(plant), 1.0, 1.0, 1.0));
+          else true_plant.kept++;
+        end else begin
+          stale_plant.fits++;
+          if (got.fitted)
+            void'(compare(stale_plant, stored_model(got), plant_model(plant), 1.0, 1.0, 1.0));
+          else stale_plant.kept++;
+          real_plant.fits++;
+          if (reference.fitted)
+            void'(compare(real_plant, reference, plant_model(plant), 1.0, 1.0, 1.0));
+          else real_plant.kept++;
+          rtl_real.fits++;
+          if (got.fitted && reference.fitted)
+            void'(compare(rtl_real, stored_model(got), reference, 1.0, 1.0, 1.0));
+          else if (got.fitted != reference.fitted) rtl_real.kept++;
+        end
+      end
+    end
+    show_header(name);
+    show("stale sigma, against the plant", stale_plant);
+    show("true sigma, against the plant", true_plant);
+    show("real-valued from stale, plant", real_plant);
+    show("stale sigma, against real-valued", rtl_real);
+  endtask
+
+  // Successive fits as the closed loop runs them: one new entry a fit into a ring of 16, each
+  // fit starting from the model the last one stored, from the level defaults. The QP walks by
+  // up to 2 a frame within 20 to 45, and xi1 grows by the drift over the first 30 fits.
+  task automatic run_loop(inout logic half, input string name, input plant_t plant,
+                          input real drift, input real noise, output real_model_t last,
+                          output plant_t truth);
+    golden_entry_t ring[$];
+    golden_result_t got;
+    real_model_t real_model = '{1'b0, 1.0, 128.0, 0.0};
+    longint sigma = 4096;
+    longint xi2 = 0;
+    longint log2_xi1 = 32'h07000;
+    longint fits = 0;
+    real qp = uniform(26.0, 38.0);
+    $display("%s: true sigma %.3f xi1 %.1f%s xi2 %.2f, noise %.0f%%", name, plant.sigma, plant.xi1,
+             (drift != 0.0) ? " drifting" : "", plant.xi2, 100.0 * noise);
+    $write("   fit  n  qp spread  stored sigma     xi1    xi2   real sigma     xi1    xi2   ");
+    $display("true xi1  sigma off  xi1 off  bits off");
+    for (int index = 0; index < LOOP_FITS; index++) begin
+      real low = 64.0;
+      real high = 0.0;
+      real_model_t model;
+      truth = plant;
+      truth.xi1 = plant.xi1 * (1.0 + drift * real'((index < 30) ? index : 30) / 30.0);
+      qp = qp + uniform(-2.0, 2.0);
+      if (qp < 20.0) qp = 40.0 - qp;
+      if (qp > 45.0) qp = 90.0 - qp;
+      ring.push_back(model_entry(truth, qp, noise));
+      if (ring.size() > RING) void'(ring.pop_front());
+      foreach (ring[i]) begin
+        if (real'(ring[i].qp) / 16.0 < low) low = real'(ring[i].qp) / 16.0;
+        if (real'(ring[i].qp) / 16.0 > high) high = real'(ring[i].qp) / 16.0;
+      end
+
+      run_job(ring, sigma, xi2, log2_xi1, fits, half, 0, got);
+      half = !half;
+      check_promises(got, sigma, xi2, log2_xi1, fits);
+      sigma = got.sigma;
+      xi2 = got.xi2;
+      log2_xi1 = got.log2_xi1;
+      fits = got.fits;
+      real_model = real_fit(ring, real_model);
+      model = stored_model(got);
+      $write("  %4d %2d %5.1f  %4s %6.3f %7.1f %6.2f  ", index, ring.size(), high - low,
+             got.fitted ? "fit" : "kept", model.sigma, model.xi1, model.xi2);
+      $write("%4s %6.3f %7.1f %6.2f   ", real_model.fitted ? "fit" : "kept", real_model.sigma,
+             real_model.xi1, real_model.xi2);
+      $display("%7.1f   %7.3f  %6.1f%%  %6.2f%%", truth.xi1, model.sigma - truth.sigma,
+               100.0 * (model.xi1 / truth.xi1 - 1.0), worst_bits_off(model, ring));
+      last = model;
+    end
+  endtask
+
+  task automatic run_recovery_test();
+    logic half = 1'b0;
+    recover_exact(half);
+    recover_noisy(half, "15% noise, QP 20 to 45", 0.15, 1'b0);
+    recover_noisy(half, "Noise-free, QPs within 1", 0.0, 1'b1);
+    recover_noisy(half, "15% noise, QPs within 1", 0.15, 1'b1);
+    repeat (4) @(negedge clk);
+    $display("mrc_fit_tb: %0d jobs, %0d recovery failures", jobs, recovery_failures);
+    errors += recovery_failures;
+  endtask
+
+  task automatic run_loop_test();
+    logic half = 1'b0;
+    plant_t plant;
+    plant_t truth;
+    real_model_t last;
+    deviation_t loop_plant;
+
+    // noise-free fixed plants at both ends of the sigma range, then a random one
+    clear(loop_plant);
+    for (int index = 0; index < 3; index++) begin
+      plant = random_plant();
+      if (index == 0) plant.sigma = 0.85;
+      if (index == 1) plant.sigma = 1.15;
+      run_loop(half, $sformatf("Successive fits, fixed plant %0d", index), plant, 0.0, 0.0, last,
+               truth);
+      loop_plant.fits++;
+      if (!compare(
+              loop_plant, last, plant_model(truth), LOOP_SIGMA_TOL, LOOP_XI1_TOL, LOOP_XI2_TOL
+          )) begin
+        recovery_failures++;
+        $error("fixed plant %0d did not converge in %0d fits: sigma %f xi1 %f xi2 %f", index,
+               LOOP_FITS, last.sigma, last.xi1, last.xi2);
+      end
+    end
+    show_header("Last fit of the noise-free fixed plants");
+    show("stored, against the plant", loop_plant);
+
+    // reported only: the drifting plant, and both plants with noise
+    plant = random_plant();
+    run_loop(half, "Successive fits, xi1 drifting 20%", plant, 0.2, 0.0, last, truth);
+    plant = random_plant();
+    run_loop(half, "Successive fits, fixed plant", plant, 0.0, 0.15, last, truth);
+    plant = random_plant();
+    run_loop(half, "Successive fits, xi1 drifting 20%", plant, 0.2, 0.15, last, truth);
+
+    repeat (4) @(negedge clk);
+    $display("mrc_fit_tb: %0d jobs, %0d recovery failures", jobs, recovery_failures);
+    errors += recovery_failures;
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "fit";
+    void'($value$plusargs("loop_fits=%d", LOOP_FITS));
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    terms_valid = 1'b0;
+    terms_addr = '0;
+    terms_entry = '0;
+    start_valid = 1'b0;
+    start_half = 1'b0;
+    start_count = '0;
+    start_model = '0;
+    start_fits = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    if (test == "fit") run_fit_test();
+    else if (test == "recovery") run_recovery_test();
+    else if (test == "recovery_loop") run_loop_test();
+    else begin
+      errors++;
+      $error("unknown test %s", test);
+    end
+
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
     $finish;
