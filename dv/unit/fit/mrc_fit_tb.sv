@@ -191,11 +191,11 @@ module mrc_fit_tb;
       if (errors < 20) begin
         $error("job %0d (n %0d): %s, expected %s", jobs, entries.size(),
                $sformatf("fitted %0d sigma %0d xi2 %0d log2_xi1 %0d fits %0d mad %0d vod %0d",
-                         done_fitted, done_model.sigma, $signed(done_model.xi2),
-                         $signed(done_model.log2_xi1), done_fits, done_mad_pred, done_vod_pred),
-               $sformatf("%0d %0d %0d %0d %0d %0d %0d", expected.fitted, expected.sigma,
-                         expected.xi2, expected.log2_xi1, expected.fits, expected.mad_pred,
-                         expected.vod_pred));
+                         got.fitted, got.sigma, got.xi2, got.log2_xi1, got.fits, got.mad_pred,
+                         got.vod_pred), $sformatf("%0d %0d %0d %0d %0d %0d %0d", expected.fitted,
+                                                  expected.sigma, expected.xi2, expected.log2_xi1,
+                                                  expected.fits, expected.mad_pred,
+                                                  expected.vod_pred));
       end
     end else if (done_offset_valid != expected.offset_valid ||
                  (expected.offset_valid && done_offset != XOFF_W'(expected.offset))) begin
