@@ -391,6 +391,10 @@ module mrc_fit_tb;
     if (magnitude > spread.worst) spread.worst = magnitude;
   endfunction
 
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   function automatic real mean(spread_t spread);
     return (spread.count == 0) ? 0.0 : spread.total / real'(spread.count);
   endfunction
@@ -681,14 +685,21 @@ module mrc_fit_tb;
     longint log2_xi1 = 32'h07000;
     longint fits = 0;
     real qp = uniform(26.0, 38.0);
+    real sigma_off_last = 1.0 - plant.sigma;
+    int toward = 0;
+    int away = 0;
+    int valley = 0;
     $display("%s: true sigma %.3f xi1 %.1f%s xi2 %.2f, noise %.0f%%", name, plant.sigma, plant.xi1,
              (drift != 0.0) ? " drifting" : "", plant.xi2, 100.0 * noise);
     $write("   fit  n  qp spread  stored sigma     xi1    xi2   real sigma     xi1    xi2   ");
-    $display("true xi1  sigma off  xi1 off  bits off");
+    $display("true xi1  sigma off  xi1 off  bits off  sigma trend");
     for (int index = 0; index < LOOP_FITS; index++) begin
       real low = 64.0;
       real high = 0.0;
       real_model_t model;
+      real sigma_off;
+      real xi1_off;
+      string trend;
       truth = plant;
       truth.xi1 = plant.xi1 * (1.0 + drift * real'((index < 30) ? index : 30) / 30.0);
       qp = qp + uniform(-2.0, 2.0);
@@ -710,15 +721,37 @@ module mrc_fit_tb;
       fits = got.fits;
       real_model = real_fit(ring, real_model);
       model = stored_model(got);
+
+      // Sigma's trend against the truth, and whether xi1 lies off the other way, which is a
+      // move along the valley.
+      sigma_off = model.sigma - truth.sigma;
+      xi1_off = 100.0 * (model.xi1 / truth.xi1 - 1.0);
+      if (magnitude(sigma_off) < magnitude(sigma_off_last) - 0.0005) begin
+        trend = "toward";
+        toward++;
+      end else if (magnitude(sigma_off) > magnitude(sigma_off_last) + 0.0005) begin
+        trend = "away";
+        away++;
+      end else begin
+        trend = "held";
+      end
+      if (sigma_off * xi1_off < 0.0 && magnitude(sigma_off) >= 0.01) begin
+        trend = {trend, ", valley"};
+        valley++;
+      end
+      sigma_off_last = sigma_off;
       $write("  %4d %2d %5.1f  %4s %6.3f %7.1f %6.2f  ", index, ring.size(), high - low,
              got.fitted ? "fit" : "kept", model.sigma, model.xi1, model.xi2);
       $write("%4s %6.3f %7.1f %6.2f   ", real_model.fitted ? "fit" : "kept", real_model.sigma,
              real_model.xi1, real_model.xi2);
-      $display("%7.1f   %7.3f  %6.1f%%  %6.2f%%", truth.xi1, model.sigma - truth.sigma,
-               100.0 * (model.xi1 / truth.xi1 - 1.0), worst_bits_off(model, ring));
+      $display("%7.1f   %7.3f  %6.1f%%  %6.2f%%  %s", truth.xi1, sigma_off, xi1_off,
+               worst_bits_off(model, ring), trend);
       last = model;
     end
+    $display("  sigma moved toward the truth in %0d fits and away in %0d, %0d fits on the valley",
+             toward, away, valley);
   endtask
+
 
   task automatic run_recovery_test();
     logic half = 1'b0;
