@@ -108,16 +108,21 @@ package mrc_fit_golden_pkg;
   endfunction
 
   // LINEAR STEP
-  // Returns 0 when singular or non-physical.
+  // Returns 0 when singular or non-physical. A near-singular step holds xi2 and fits xi1
+  // alone, and so does a step whose xi2 falls outside 0 to the bound.
   function automatic bit linear_step(input golden_entry_t entries[$], input longint sigma,
+                                     input longint held, input longint spread, input longint share,
                                      output longint qx, output longint sx, output longint xi2,
-                                     output longint det, output longint num);
+                                     output longint rq, output longint rs, output bit near);
     longint n = entries.size();
     longint sum_z = 0;
     longint sum_s = 0;
     longint sum_zz = 0;
     longint sum_zs = 0;
-    longint p;
+    longint det;
+    longint num;
+    longint xi2_max;
+    longint rest;
     foreach (entries[i]) begin
       longint a;
       longint b;
@@ -131,16 +136,39 @@ package mrc_fit_golden_pkg;
       sum_zz += z * z;
       sum_zs += z * entries[i].bits;
     end
-    det = n * sum_zz - sum_z * sum_z;
-    num = n * sum_zs - sum_z * sum_s;
-    qx  = 0;
-    sx  = 0;
-    xi2 = 0;
+    det  = n * sum_zz - sum_z * sum_z;
+    num  = n * sum_zs - sum_z * sum_s;
+    qx   = 0;
+    sx   = 0;
+    xi2  = 0;
+    rq   = 0;
+    rs   = 0;
+    near = 1'b0;
     if (det <= ((n * sum_zz) >> 10)) return 1'b0;
-    if (num <= 0) return 1'b0;
-    ratio(num, det, qx, sx);
-    p   = scale_min(qx * sum_z, -sx, LIMIT_44);
-    xi2 = clamp(floor_div(sum_s - p, n), -(64'sd1 << 23), (64'sd1 << 23) - 1);
+    xi2_max = (floor_div(sum_s, n) * share) >> 4;
+    if (xi2_max > (64'sd1 << 23) - 1) xi2_max = (64'sd1 << 23) - 1;
+    near = (det <= ((sum_z * sum_z) >> spread));
+    if (near) begin
+      xi2 = clamp(held, 0, xi2_max);
+    end else begin
+      longint p;
+      longint x;
+      if (num <= 0) return 1'b0;
+      ratio(num, det, qx, sx);
+      p   = scale_min(qx * sum_z, -sx, LIMIT_44);
+      x   = floor_div(sum_s - p, n);
+      xi2 = clamp(x, 0, xi2_max);
+      if (x == xi2) begin
+        ratio(det, num, rq, rs);
+        return 1'b1;
+      end
+    end
+
+    // xi1 alone, through the mean of the entries
+    rest = sum_s - n * xi2;
+    if (rest <= 0) return 1'b0;
+    ratio(rest, sum_z, qx, sx);
+    ratio(sum_z, rest, rq, rs);
     return 1'b1;
   endfunction
 
@@ -196,18 +224,19 @@ package mrc_fit_golden_pkg;
   endfunction
 
   // THREE STEPS
+  // spread and share are the fit_spread and xi2_share fields of LOOP_CTRL.
   function automatic golden_result_t fit_model(golden_entry_t entries[$], longint sigma,
-                                               longint xi2, longint log2_xi1, longint fits);
+                                               longint xi2, longint log2_xi1, longint fits,
+                                               longint spread, longint share);
     golden_result_t result;
     longint mad[$];
     longint vod[$];
     longint qx;
     longint sx;
     longint xi2_first;
-    longint det;
-    longint num;
     longint rq;
     longint rs;
+    bit near;
     longint sum_n = 0;
     longint sum_d = 0;
     longint sigma_new;
@@ -226,35 +255,43 @@ package mrc_fit_golden_pkg;
     result.vod_pred = predict(vod, (64'sd1 << 24) - 1);
 
     if (entries.size() < 2) return result;
-    if (!linear_step(entries, sigma, qx, sx, xi2_first, det, num)) return result;
-
-    ratio(det, num, rq, rs);
-    foreach (entries[i]) begin
-      longint a;
-      longint b;
-      longint d;
-      longint u;
-      longint t;
-      terms(entries[i], a, b);
-      d = entries[i].bits - xi2_first;
-      u = sgn(d) * scale_min((d < 0 ? -d : d) * rq, -rs, (64'sd1 << 20) - 1);
-      t = (u * u) >> 8;
-      sum_n += (t - b) * a;
-      sum_d += a * a;
-    end
-    if (sum_d == 0) begin
-      sigma_new = sigma;
-    end else if (sum_n <= 0) begin
+    if (!linear_step(entries, sigma, xi2, spread, share, qx, sx, xi2_first, rq, rs, near)) begin
       return result;
-    end else begin
-      longint qs;
-      longint ss;
-      ratio(sum_n, sum_d, qs, ss);
-      sigma_new = scale_min(qs, 12 - ss, 65535);
-      if (sigma_new == 0) return result;
     end
 
-    if (!linear_step(entries, sigma_new, qx, sx, xi2_final, det, num)) return result;
+    if (near) begin
+      sigma_new = sigma;
+    end else begin
+      foreach (entries[i]) begin
+        longint a;
+        longint b;
+        longint d;
+        longint u;
+        longint t;
+        terms(entries[i], a, b);
+        d = entries[i].bits - xi2_first;
+        u = sgn(d) * scale_min((d < 0 ? -d : d) * rq, -rs, (64'sd1 << 20) - 1);
+        t = (u * u) >> 8;
+        sum_n += (t - b) * a;
+        sum_d += a * a;
+      end
+      if (sum_d == 0) begin
+        sigma_new = sigma;
+      end else if (sum_n <= 0) begin
+        return result;
+      end else begin
+        longint qs;
+        longint ss;
+        ratio(sum_n, sum_d, qs, ss);
+        sigma_new = scale_min(qs, 12 - ss, 65535);
+        if (sigma_new == 0) return result;
+      end
+    end
+    sigma_new = clamp(sigma_new, 1024, 16384);
+
+    if (!linear_step(entries, sigma_new, xi2, spread, share, qx, sx, xi2_final, rq, rs, near)) begin
+      return result;
+    end
     result.sigma = sigma_new;
     result.xi2 = xi2_final;
     result.log2_xi1 =
@@ -266,9 +303,10 @@ package mrc_fit_golden_pkg;
 
   // Out of line in Verilator, which would otherwise copy the whole fit into every job.
   function automatic golden_result_t fit(golden_entry_t entries[$], longint sigma, longint xi2,
-                                         longint log2_xi1, longint fits);
+                                         longint log2_xi1, longint fits, longint spread,
+                                         longint share);
     /* verilator no_inline_task */
-    golden_result_t result = fit_model(entries, sigma, xi2, log2_xi1, fits);
+    golden_result_t result = fit_model(entries, sigma, xi2, log2_xi1, fits, spread, share);
     model_offset(result, entries[entries.size()-1]);
     return result;
   endfunction

@@ -39,6 +39,8 @@ module mrc_fit_tb;
   logic done_offset_valid;
   logic signed [XOFF_W-1:0] done_offset;
 
+  int fit_spread = 8;  // LOOP_CTRL fields at their reset values
+  int xi2_share = 4;
   int unsigned errors;
   int unsigned jobs;
   int unsigned fitted_jobs;
@@ -172,7 +174,7 @@ module mrc_fit_tb;
     got.offset_valid = done_offset_valid;
     got.offset = longint'(done_offset);
 
-    expected = fit(entries, sigma, xi2, log2_xi1, fits);
+    expected = fit(entries, sigma, xi2, log2_xi1, fits, fit_spread, xi2_share);
     jobs++;
     if (expected.fitted) fitted_jobs++;
     else kept_jobs++;
@@ -278,7 +280,7 @@ module mrc_fit_tb;
     run_job(entries, 4096, 16, 32'h07000, 3, half, 1, got);
     half = !half;
 
-    // a sigma of 0 that SD = 0 keeps, because every VOD is 0, and the fit goes on
+    // a sigma of 0 that SD = 0 keeps, because every VOD is 0, and the clamp raises to 0.25
     entries.delete();
     for (int i = 0; i < 6; i++) begin
       entries.push_back('{bits: 4000 + 900 * i, qp: 560 - 32 * i, mad: 400 + 8 * i, vod: 0});
@@ -417,11 +419,13 @@ module mrc_fit_tb;
     model.sigma = real'(result.sigma) / 4096.0;
     model.xi1 = 2.0 ** (real'(result.log2_xi1) / 4096.0);
     model.xi2 = real'(result.xi2) / 16.0;
+    model.held = 1'b0;
+    model.borderline = 1'b0;
     return model;
   endfunction
 
   function automatic real_model_t plant_model(plant_t plant);
-    return '{1'b1, plant.sigma, plant.xi1, plant.xi2};
+    return '{1'b1, plant.sigma, plant.xi1, plant.xi2, 1'b0, 1'b0};
   endfunction
 
   // Records how far the model lies from the reference, and returns 0 when beyond a tolerance.
@@ -517,24 +521,34 @@ module mrc_fit_tb;
   endfunction
 
   // What the specification promises of every fit: a kept fit leaves the model and the count as
-  // they were, and a stored fit has a nonzero sigma and one more fit, saturating at 31.
-  function automatic void check_promises(golden_result_t got, longint sigma, longint xi2,
-                                         longint log2_xi1, longint fits);
+  // they were, and a stored fit has sigma within 0.25 to 4.0, xi2 within 0 to its bound of
+  // xi2_share/16 of the mean bits, and one more fit, saturating at 31.
+  function automatic void check_promises(golden_entry_t entries[$], golden_result_t got,
+                                         longint sigma, longint xi2, longint log2_xi1,
+                                         longint fits);
+    longint sum_bits = 0;
+    longint xi2_max;
+    foreach (entries[i]) sum_bits += entries[i].bits;
+    xi2_max = (floor_div(sum_bits, entries.size()) * xi2_share) >> 4;
+    if (xi2_max > (64'sd1 << 23) - 1) xi2_max = (64'sd1 << 23) - 1;
     if (!got.fitted && (got.sigma != sigma || got.xi2 != xi2 || got.log2_xi1 != log2_xi1 ||
                         got.fits != fits)) begin
       recovery_failures++;
       $error("kept fit changed the model: sigma %0d xi2 %0d log2_xi1 %0d fits %0d", got.sigma,
              got.xi2, got.log2_xi1, got.fits);
     end
-    if (got.fitted && (got.sigma == 0 || got.fits != ((fits < 31) ? fits + 1 : 31))) begin
+    if (got.fitted && (got.sigma < 1024 || got.sigma > 16384 || got.xi2 < 0 || got.xi2 > xi2_max ||
+                       got.fits != ((fits < 31) ? fits + 1 : 31))) begin
       recovery_failures++;
-      $error("stored fit out of its bounds: sigma %0d fits %0d from %0d", got.sigma, got.fits,
-             fits);
+      $error("stored fit out of its bounds: sigma %0d xi2 %0d (bound %0d) fits %0d from %0d",
+             got.sigma, got.xi2, xi2_max, got.fits, fits);
     end
   endfunction
 
   // Noise-free histories of 6 to 16 entries, fitted once from a stale sigma and once from the
-  // true sigma.
+  // true sigma. A history whose real-valued fit lies near the near-singular threshold or a
+  // bound of xi2 is counted but not asserted, because the fixed-point steps may decide it the
+  // other way. The truth is asserted only where no linear step held or bounded xi2.
   task automatic recover_exact(inout logic half);
     golden_entry_t entries[$];
     golden_result_t got;
@@ -542,6 +556,8 @@ module mrc_fit_tb;
     deviation_t true_real;
     deviation_t true_plant;
     deviation_t real_plant;
+    int borderline = 0;
+    int held = 0;
     clear(stale_real);
     clear(true_real);
     clear(true_plant);
@@ -555,9 +571,16 @@ module mrc_fit_tb;
 
       run_job(entries, stale_sigma, 0, 32'h07000, 0, half, 0, got);
       half = !half;
-      reference = real_fit(entries, '{1'b0, real'(stale_sigma) / 4096.0, 0.0, 0.0});
+      reference = real_fit(
+          entries,
+          '{1'b0, real'(stale_sigma) / 4096.0, 128.0, 0.0, 1'b0, 1'b0},
+          fit_spread,
+          xi2_share
+      );
       stale_real.fits++;
-      if (!got.fitted || !reference.fitted) begin
+      if (reference.borderline) begin
+        borderline++;
+      end else if (!got.fitted || !reference.fitted) begin
         recovery_failures++;
         $error("noise-free history %0d from sigma %0d: fitted %0d, real-valued %0d", index,
                stale_sigma, got.fitted, reference.fitted);
@@ -572,32 +595,33 @@ module mrc_fit_tb;
 
       run_job(entries, true_sigma, 0, 32'h07000, 0, half, 0, got);
       half = !half;
-      reference = real_fit(entries, '{1'b0, real'(true_sigma) / 4096.0, 0.0, 0.0});
+      reference = real_fit(
+          entries,
+          '{1'b0, real'(true_sigma) / 4096.0, 128.0, 0.0, 1'b0, 1'b0},
+          fit_spread,
+          xi2_share
+      );
       true_real.fits++;
       true_plant.fits++;
       real_plant.fits++;
-      if (!got.fitted || !reference.fitted) begin
+      if (reference.held) held++;
+      if (reference.borderline) begin
+        borderline++;
+      end else if (!got.fitted || !reference.fitted) begin
         recovery_failures++;
         $error("noise-free history %0d from the true sigma: fitted %0d, real-valued %0d", index,
                got.fitted, reference.fitted);
       end else begin
         bit near_real;
-        bit near_plant;
-        void'(compare(real_plant, reference, plant_model(plant), 1.0, 1.0, 1.0));
-        near_real = compare(true_real, stored_model(got), reference, REAL_SIGMA_TOL, REAL_XI1_TOL,
-                            REAL_XI2_TOL);
-        near_plant = compare(
-            true_plant,
-            stored_model(
-                got
-            ),
-            plant_model(
-                plant
-            ),
-            TRUE_SIGMA_TOL,
-            TRUE_XI1_TOL,
-            TRUE_XI2_TOL
-        );
+        bit near_plant = 1'b1;
+        real_model_t stored = stored_model(got);
+        near_real =
+            compare(true_real, stored, reference, REAL_SIGMA_TOL, REAL_XI1_TOL, REAL_XI2_TOL);
+        if (!reference.held) begin
+          void'(compare(real_plant, reference, plant_model(plant), 1.0, 1.0, 1.0));
+          near_plant = compare(true_plant, stored, plant_model(plant), TRUE_SIGMA_TOL, TRUE_XI1_TOL,
+                               TRUE_XI2_TOL);
+        end
         if (!near_real || !near_plant) begin
           recovery_failures++;
           $error("noise-free history %0d from the true sigma: %s and true %f %f %f",
@@ -612,6 +636,9 @@ module mrc_fit_tb;
     show("true sigma, against real-valued", true_real);
     show("true sigma, against the plant", true_plant);
     show("real-valued from true sigma, plant", real_plant);
+    $display(
+        "  %0d fits near a threshold left unchecked, %0d from the true sigma held or bounded xi2",
+        borderline, held);
   endtask
 
   // Full rings with noise or a narrow QP spread, from a stale and from the true sigma. Only the
@@ -624,6 +651,7 @@ module mrc_fit_tb;
     deviation_t true_plant;
     deviation_t real_plant;
     deviation_t rtl_real;
+    int held = 0;
     clear(stale_plant);
     clear(true_plant);
     clear(real_plant);
@@ -641,8 +669,13 @@ module mrc_fit_tb;
         longint sigma = pass ? true_sigma : stale_sigma;
         run_job(entries, sigma, start_xi2, start_log2, start_fits, half, 0, got);
         half = !half;
-        check_promises(got, sigma, start_xi2, start_log2, start_fits);
-        reference = real_fit(entries, '{1'b0, real'(sigma) / 4096.0, 0.0, 0.0});
+        check_promises(entries, got, sigma, start_xi2, start_log2, start_fits);
+        reference = real_fit(
+            entries,
+            '{1'b0, real'(sigma) / 4096.0, 128.0, real'(start_xi2) / 16.0, 1'b0, 1'b0},
+            fit_spread,
+            xi2_share
+        );
         if (pass) begin
           true_plant.fits++;
           if (got.fitted)
@@ -654,6 +687,7 @@ module mrc_fit_tb;
             void'(compare(stale_plant, stored_model(got), plant_model(plant), 1.0, 1.0, 1.0));
           else stale_plant.kept++;
           real_plant.fits++;
+          if (reference.held) held++;
           if (reference.fitted)
             void'(compare(real_plant, reference, plant_model(plant), 1.0, 1.0, 1.0));
           else real_plant.kept++;
@@ -669,6 +703,7 @@ module mrc_fit_tb;
     show("true sigma, against the plant", true_plant);
     show("real-valued from stale, plant", real_plant);
     show("stale sigma, against real-valued", rtl_real);
+    $display("  %0d real-valued fits from the stale sigma held or bounded xi2", held);
   endtask
 
   // Successive fits as the closed loop runs them: one new entry a fit into a ring of 16, each
@@ -679,7 +714,7 @@ module mrc_fit_tb;
                           output plant_t truth);
     golden_entry_t ring[$];
     golden_result_t got;
-    real_model_t real_model = '{1'b0, 1.0, 128.0, 0.0};
+    real_model_t real_model = '{1'b0, 1.0, 128.0, 0.0, 1'b0, 1'b0};
     longint sigma = 4096;
     longint xi2 = 0;
     longint log2_xi1 = 32'h07000;
@@ -714,12 +749,12 @@ module mrc_fit_tb;
 
       run_job(ring, sigma, xi2, log2_xi1, fits, half, 0, got);
       half = !half;
-      check_promises(got, sigma, xi2, log2_xi1, fits);
+      check_promises(ring, got, sigma, xi2, log2_xi1, fits);
       sigma = got.sigma;
       xi2 = got.xi2;
       log2_xi1 = got.log2_xi1;
       fits = got.fits;
-      real_model = real_fit(ring, real_model);
+      real_model = real_fit(ring, real_model, fit_spread, xi2_share);
       model = stored_model(got);
 
       // Sigma's trend against the truth, and whether xi1 lies off the other way, which is a
