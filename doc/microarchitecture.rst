@@ -396,8 +396,8 @@ the limits again equals the clamp to the step and then to the limits,
 whatever the two intervals. Only a QP from the model inversion writes its
 slot's ``qprev``, as ``qp_model`` tells ``mrc_alloc``.
 
-The job times with the limits in place, from the checkers' reports in
-``make test-top``:
+The job times with the limits in place, from the reports of the fit
+testbench (``make test-bench-fit``) and of the checkers in ``make test-top``:
 
 .. list-table::
    :header-rows: 1
@@ -405,6 +405,9 @@ The job times with the limits in place, from the checkers' reports in
    * - figure
      - cycles
      - test
+   * - longest fit engine run, start to done
+     - 196
+     - ``fit`` of ``make test-bench-fit``, seeds 1 and 2
    * - longest fit engine run, start to done
      - 176
      - ``long_fit``

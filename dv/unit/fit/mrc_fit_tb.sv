@@ -88,6 +88,8 @@ module mrc_fit_tb;
       .start_count      (start_count),
       .start_model      (start_model),
       .start_fits       (start_fits),
+      .fit_spread       (4'(fit_spread)),
+      .xi2_share        (4'(xi2_share)),
       .busy             (busy),
       .done_valid       (done_valid),
       .done_fitted      (done_fitted),
