@@ -409,9 +409,10 @@ endtask
 // Stream 0 runs at G = 1 with DEF_SIGMA of level 0 at 0 and flat blocks (VOD 0), so every history
 // entry has A = 0 and the sigma step has SD = 0. The MAD of each frame steps through 2, 8 and 14
 // and the plant has no noise, so the entries differ and the linear steps are regular. The fit
-// then goes on with g1 = g0 = 0 and stores xi2 and log2 xi1, which move the frame QPs of later
-// records and the block QPs through step 8. A fit refused for its zero sigma would leave the
-// level's xi2 and log2 xi1 at their defaults. The test fails when no record carries a stored fit,
+// then goes on with g1 = g0 = 0, which the sigma range raises to 1024, and stores xi2 and log2 xi1,
+// which move the frame QPs of later records and the block QPs through step 8. Records before the
+// first fit carry DEF_SIGMA of 0. A fit refused for its zero sigma would leave the level's xi2 and
+// log2 xi1 at their defaults. The test fails when no record carries a stored fit,
 // since the case would then go unchecked, and prints every record for a comparison of two model
 // builds.
 task automatic test_flat_fit();
@@ -451,8 +452,10 @@ task automatic test_flat_fit();
     $display("record %0d: T %0d frame_qp %0d sigma %0d xi2 %0d log2_xi1 %0d xoff %0d", f,
              record.target, record.frame_qp, record.sigma, record.xi2, record.log2_xi1,
              record.xoff);
-    if (record.sigma != 0) note_model($sformatf("record %0d: sigma %0d, the fit keeps 0", f,
-                                                record.sigma));
+    if (record.sigma != 0 && record.sigma != 1024) begin
+      note_model($sformatf("record %0d: sigma %0d, the default is 0 and a fit stores 1024", f,
+                           record.sigma));
+    end
     if (record.xi2 != 0 || record.log2_xi1 - record.xoff != 'h7000) fitted++;
   end
   $display("records carrying a stored fit from sigma 0: %0d of %0d", fitted, FRAMES);
