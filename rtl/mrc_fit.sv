@@ -14,16 +14,15 @@ module mrc_fit
     input  logic         [WORD_W-1:0] ctx_fit_rdata,
 
     // Stream control
-    input  logic      [     TIME_W-1:0]              regs_timestamp,
-    input  mrc_gcfg_t                                regs_gcfg,
-    input  logic      [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
-    input  logic      [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
-    input  logic                                     regs_fe_valid,
-    input  logic      [NUM_STREAMS-1:0]              regs_fe_mask,
-    input  logic      [NUM_STREAMS-1:0]              regs_fe_commit_mask,
-    input  logic                                     regs_fit_start_valid,
-    input  logic      [   STREAM_W-1:0]              regs_fit_start_stream,
-    output logic      [NUM_STREAMS-1:0]              fit_regs_job_busy,
+    input  logic [ NUM_LEVELS-1:0][$bits(mrc_model_t)-1:0] regs_def_model,
+    input  logic [NUM_STREAMS-1:0][             GEN_W-1:0] regs_stream_gen,
+    input  logic [NUM_STREAMS-1:0][           FRAME_W-1:0] regs_stream_frame,
+    input  logic                                           regs_fe_valid,
+    input  logic [NUM_STREAMS-1:0]                         regs_fe_mask,
+    input  logic [NUM_STREAMS-1:0]                         regs_fe_commit_mask,
+    input  logic                                           regs_fit_start_valid,
+    input  logic [   STREAM_W-1:0]                         regs_fit_start_stream,
+    output logic [NUM_STREAMS-1:0]                         fit_regs_job_busy,
 
     // Frame completion
     output logic                            fit_ledger_query_valid,
@@ -81,15 +80,10 @@ module mrc_fit
     READ_HIST
   } read_kind_e;
 
-  // The timestamp and most global fields are kept on the ports for later use.
+  // The slot's frame is read by the bound checker only, and no record read
+  // fills the whole context word.
   logic unused_inputs;
-  assign unused_inputs = ^{regs_timestamp, regs_gcfg.guard_cycles, regs_gcfg.fb_timeout,
-                           regs_gcfg.mad_max, regs_gcfg.vod_max, regs_gcfg.p0_max,
-                           regs_gcfg.block_cap, regs_gcfg.fallback_qp, regs_gcfg.initqp_thresh,
-                           regs_gcfg.initqp_qp, ledger_fit_slot.timed_out, ledger_fit_slot.frame,
-                           ctx_fit_rdata[WORD_W-1:$bits(
-      mrc_fparam_t
-  )]};
+  assign unused_inputs = ^{ledger_fit_slot.frame, ctx_fit_rdata[WORD_W-1:$bits(mrc_fparam_t)]};
 
   logic [NUM_STREAMS-1:0] push_mask;
   logic pick_valid;
@@ -97,6 +91,8 @@ module mrc_fit
   // Read by the bound checker only.
   logic [PICK_W-1:0] pick_stream;
   logic [7:0] queue_fill;
+  logic engine_busy;
+  logic engine_fitted;
   // verilator lint_on UNUSEDSIGNAL
   mrc_job_t pick_job;
   logic pick_take;
@@ -158,9 +154,7 @@ module mrc_fit
   logic [MAD_W-1:0] fill_mad;
   logic [VOD_W-1:0] fill_vod;
   logic engine_start;
-  logic engine_busy;
   logic engine_done;
-  logic engine_fitted;
   mrc_model_t engine_model;
   logic [4:0] engine_fits;
   logic [MAD_W-1:0] engine_mad_pred;
@@ -412,7 +406,7 @@ module mrc_fit
   always_comb begin
     level_init = '0;
     if (init_level_q <= LAST_LEVEL) begin
-      level_init.model = mrc_model_t'(regs_gcfg.def_model[init_level_q]);
+      level_init.model = mrc_model_t'(regs_def_model[init_level_q]);
     end
   end
 
@@ -677,8 +671,5 @@ module mrc_fit
   end
 
   assign fit_regs_job_busy = busy_q;
-
-  logic unused_engine;
-  assign unused_engine = ^{engine_busy, engine_fitted};
 
 endmodule

@@ -476,7 +476,6 @@ module mrc_ledger
       ledger_fit_slot <= '0;
     end else if (fit_ledger_query_valid) begin
       ledger_fit_slot.closed <= query_holds && slot_done[query_index][query_slot];
-      ledger_fit_slot.timed_out <= query_timed_out;
       ledger_fit_slot.frame <= slot_frame[query_index][query_slot];
       ledger_fit_slot.bits <= slot_committed[query_index][query_slot] +
           (query_timed_out ? slot_out_alloc[query_index][query_slot] : '0);

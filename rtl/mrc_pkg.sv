@@ -331,7 +331,6 @@ package mrc_pkg;
   // closing-slot totals from mrc_ledger to mrc_fit
   typedef struct packed {
     logic closed;  // complete, or timed out
-    logic timed_out;
     logic [FRAME_W-1:0] frame;
     logic signed [FBITS_W-1:0] bits;  // exact total, or committed plus outstanding allocations
   } mrc_slot_status_t;
