@@ -32,7 +32,6 @@ package mrc_blk_pkg;
     logic [STREAM_W-1:0]       stream;
     logic [FRAME_W-1:0]        frame;
     logic [BLOCK_W-1:0]        block;
-    logic [GEN_W-1:0]          gen;
     mrc_status_e               gate;
     logic [QP_W-1:0]           fallback_qp;
     logic [CAP_W-1:0]          block_cap;

@@ -71,8 +71,13 @@ module mrc_blk_stats
   blk_meta_t meta_table_q[SLOTS];
   logic signed [FBITS_W-1:0] fullness_s1;
   logic [FBITS_W-1:0] fb_alloc_s1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The issue's generation is read by the ledger checker only.
+  logic [GEN_W-1:0] issue_gen;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign req_s0 = arb_blk_issue.req;
+  assign issue_gen = arb_blk_issue.gen;
   assign mad_over_s0 = req_s0.mad > regs_gcfg.mad_max;
   assign vod_over_s0 = req_s0.vod > regs_gcfg.vod_max;
   assign p0_over_s0 = req_s0.p0 > regs_gcfg.p0_max;
@@ -83,7 +88,6 @@ module mrc_blk_stats
     meta_s0.stream       = req_s0.stream;
     meta_s0.frame        = req_s0.frame;
     meta_s0.block        = req_s0.block;
-    meta_s0.gen          = arb_blk_issue.gen;
     meta_s0.gate         = arb_blk_issue.gate;
     meta_s0.fallback_qp  = regs_gcfg.fallback_qp;
     meta_s0.block_cap    = regs_gcfg.block_cap;

@@ -137,7 +137,6 @@ module mrc_blk_writeback
       blk_ledger_wb.port <= meta_s21.port;
       blk_ledger_wb.tag <= meta_s21.tag;
       blk_ledger_wb.stream <= meta_s21.stream;
-      blk_ledger_wb.gen <= meta_s21.gen;
       blk_ledger_wb.frame <= meta_s21.frame;
       blk_ledger_wb.block <= meta_s21.block;
       blk_ledger_wb.alloc <= record_s21.kill ? '0 : target_s21.alloc;

@@ -343,7 +343,7 @@ module mrc_ledger_pool
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{wb.port, wb.gen};  // port decoded by the parent, gen not needed
+  assign unused_inputs = ^wb.port;  // port decoded by the parent
   // verilator lint_on UNUSEDSIGNAL
 
   assign match_valid_s2 = fb_valid_q2;

@@ -290,7 +290,6 @@ package mrc_pkg;
     logic [PORT_W-1:0] port;
     mrc_tag_t tag;
     logic [STREAM_W-1:0] stream;
-    logic [GEN_W-1:0] gen;
     logic [FRAME_W-1:0] frame;
     logic [BLOCK_W-1:0] block;
     logic [ALLOC_W-1:0] alloc;

@@ -82,7 +82,7 @@ module mrc_ledger_checker
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
-  assign unused_fields = ^{blk_ledger_wb.gen, blk_ledger_wb.frame, blk_ledger_wb.block,
+  assign unused_fields = ^{blk_ledger_wb.frame, blk_ledger_wb.block,
                            blk_ledger_wb.alloc, blk_ledger_wb.tag.reuse, arb_ledger_take_entry,
                            arb_blk_issue};
   // verilator lint_on UNUSEDSIGNAL
@@ -376,7 +376,6 @@ module mrc_ledger_checker
 
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
-    logic [GEN_W-1:0] gen;
     logic [FRAME_W-1:0] frame;
     logic [BLOCK_W-1:0] block;
     logic [ALLOC_W-1:0] alloc;
@@ -467,7 +466,6 @@ module mrc_ledger_checker
       if (wb_here[port] && wb_in_range) begin
         reference_q[port][blk_ledger_wb.tag.index] <= '{
             stream: blk_ledger_wb.stream,
-            gen: blk_ledger_wb.gen,
             frame: blk_ledger_wb.frame,
             block: blk_ledger_wb.block,
             alloc: blk_ledger_wb.alloc,

@@ -433,7 +433,6 @@ module mrc_ledger_formal
         port: wb_port,
         tag: '{reuse: wb_record.reuse, index: TAG_INDEX_W'(wb_entry)},
         stream: wb_record.stream,
-        gen: wb_record.gen,
         frame: wb_record.frame,
         block: wb_record.block,
         alloc: wb_record.alloc,

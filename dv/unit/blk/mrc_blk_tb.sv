@@ -233,8 +233,7 @@ module mrc_blk_tb;
           end
           if (blk_ledger_wb.kill != flight.expected.kill || blk_ledger_wb.port != flight.issue.port ||
               blk_ledger_wb.tag != flight.issue.tag || blk_ledger_wb.stream != req.stream ||
-              blk_ledger_wb.gen != flight.issue.gen || blk_ledger_wb.frame != req.frame ||
-              blk_ledger_wb.block != req.block) begin
+              blk_ledger_wb.frame != req.frame || blk_ledger_wb.block != req.block) begin
             fail("writeback fields");
           end
           if (blk_arb_done_stream != req.stream) fail("done stream");
