@@ -76,6 +76,9 @@ are ``source_destination_meaning``. The units share these outputs of
      - state in effect in the current cycle
    * - ``regs_stream_gen[s]``
      - generation in effect in the current cycle
+   * - ``regs_stream_gen_prev[s]``
+     - generation in effect in the cycle before, a register of the stream
+       control
    * - ``regs_stream_port[s]``
      - port binding, set when the stream becomes STARTING
    * - ``regs_stream_frame[s]``
@@ -88,8 +91,11 @@ are ``source_destination_meaning``. The units share these outputs of
      - the streams of ``regs_fe_mask`` whose frame end carries a pending
        commit
 
-A unit that needs the value of one of these in the acceptance cycle of a
-transfer keeps its own delayed copy. Error events go to ``mrc_regs`` as
+``mrc_arb`` and ``mrc_fit`` take the generation of a transfer's acceptance
+cycle from ``regs_stream_gen_prev`` in the cycle after. ``mrc_ledger`` keeps a
+delayed copy of the generation of its own, from which it finds flushes, and a
+unit that needs another of these signals in the acceptance cycle keeps its own
+delayed copy too. Error events go to ``mrc_regs`` as
 ``mrc_err_vec_t`` vectors (one set bit per stream and error) from
 ``mrc_arb``, ``mrc_blk`` and ``mrc_ledger``, and ``mrc_regs`` sets
 ``FE_IGNORED`` itself.
@@ -269,8 +275,8 @@ queueing until ``mrc_alloc`` finishes it (``alloc_fit_job_done_valid``,
 
 A job is queued in the cycle after its frame end or start was taken and
 carries the stream's generation of the cycle it was taken in, which the fit
-keeps as a one-cycle delayed copy of ``regs_stream_gen``. A flush taken in the
-same cycle as a frame end therefore makes that frame end's job stale.
+reads from ``regs_stream_gen_prev``. A flush taken in the same cycle as a frame
+end therefore makes that frame end's job stale.
 
 A job whose generation is no longer the stream's is dropped when it reaches
 the head of the queue, or at once if it is already polling for its frame, so a

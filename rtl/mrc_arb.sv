@@ -26,6 +26,7 @@ module mrc_arb
     // Stream control
     input mrc_stream_state_e [NUM_STREAMS-1:0]              regs_stream_state,
     input logic              [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
+    input logic              [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen_prev,
     input logic              [NUM_STREAMS-1:0][ PORT_W-1:0] regs_stream_port,
     input logic              [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     input logic                                             regs_fe_valid,
@@ -91,16 +92,15 @@ module mrc_arb
   end
 
   // ACCEPTANCE-CYCLE STREAM STATE
+  // The generation of the acceptance cycle is regs_stream_gen_prev, a register
+  // of the stream control.
   mrc_stream_state_e [NUM_STREAMS-1:0] state_accept_q;
-  logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_accept_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_accept_q <= {NUM_STREAMS{STREAM_DISABLED}};
-      gen_accept_q   <= '0;
     end else begin
       state_accept_q <= regs_stream_state;
-      gen_accept_q   <= regs_stream_gen;
     end
   end
 
@@ -198,7 +198,7 @@ module mrc_arb
 
     assign in_entry[port].req = in_req_q[port];
     assign in_entry[port].gate = in_gate[port];
-    assign in_entry[port].gen = gen_accept_q[in_index[port]];
+    assign in_entry[port].gen = regs_stream_gen_prev[in_index[port]];
     assign in_entry[port].group = in_group_q[port];
   end
 

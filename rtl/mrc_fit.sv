@@ -16,6 +16,7 @@ module mrc_fit
     // Stream control
     input  logic [ NUM_LEVELS-1:0][$bits(mrc_model_t)-1:0] regs_def_model,
     input  logic [NUM_STREAMS-1:0][             GEN_W-1:0] regs_stream_gen,
+    input  logic [NUM_STREAMS-1:0][             GEN_W-1:0] regs_stream_gen_prev,
     input  logic [NUM_STREAMS-1:0][           FRAME_W-1:0] regs_stream_frame,
     input  logic                                           regs_fe_valid,
     input  logic [NUM_STREAMS-1:0]                         regs_fe_mask,
@@ -184,7 +185,7 @@ module mrc_fit
   ) u_queue (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .regs_stream_gen      (regs_stream_gen),
+      .regs_stream_gen_prev (regs_stream_gen_prev),
       .regs_stream_frame    (regs_stream_frame),
       .regs_fe_valid        (regs_fe_valid),
       .regs_fe_mask         (regs_fe_mask),

@@ -7,7 +7,7 @@ module mrc_fit_queue
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    input  logic     [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
+    input  logic     [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen_prev,
     input  logic     [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     input  logic                                    regs_fe_valid,
     input  logic     [NUM_STREAMS-1:0]              regs_fe_mask,
@@ -32,7 +32,6 @@ module mrc_fit_queue
 
   logic [NUM_STREAMS-1:0] start_onehot;
   logic push_valid;
-  logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_accept_q;
 
   mrc_job_kind_e job_kind_q[NUM_STREAMS];
   logic [FRAME_W-1:0] job_frame_q[NUM_STREAMS];
@@ -71,20 +70,12 @@ module mrc_fit_queue
   // A job is pushed the cycle after its frame end or start was taken, and a
   // flush taken in that same cycle has already advanced the generation. The
   // job takes the generation of the cycle before, so that such a job is stale.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_accept_q <= '0;
-    end else begin
-      gen_accept_q <= regs_stream_gen;
-    end
-  end
-
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_job
     always_ff @(posedge clk) begin
       if (push_mask[s]) begin
         job_kind_q[s] <= start_onehot[s] ? JOB_START : JOB_FRAME;
         job_frame_q[s] <= start_onehot[s] ? '0 : regs_stream_frame[s];
-        job_gen_q[s] <= gen_accept_q[s];
+        job_gen_q[s] <= regs_stream_gen_prev[s];
         job_commit_q[s] <= !start_onehot[s] && regs_fe_commit_mask[s];
       end
     end

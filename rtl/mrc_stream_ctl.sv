@@ -39,6 +39,7 @@ module mrc_stream_ctl
     // Stream state to all units
     output mrc_stream_state_e [NUM_STREAMS-1:0]              regs_stream_state,
     output logic              [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
+    output logic              [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen_prev,
     output logic              [NUM_STREAMS-1:0][ PORT_W-1:0] regs_stream_port,
     output logic              [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     output logic                                             regs_fe_valid,
@@ -84,6 +85,7 @@ module mrc_stream_ctl
   mrc_stream_state_e [NUM_STREAMS-1:0] state_q;
   mrc_stream_state_e [NUM_STREAMS-1:0] state_d;
   logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_q;
+  logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_prev_q;  // generation of the cycle before
   logic [NUM_STREAMS-1:0][PORT_W-1:0] port_q;
   logic [NUM_STREAMS-1:0][PORT_W-1:0] port_shadow_q;  // CFG0 port field of the shadow word
   logic [NUM_STREAMS-1:0][FRAME_W-1:0] frame_q;
@@ -206,6 +208,7 @@ module mrc_stream_ctl
       if (!rst_n) begin
         state_q[s] <= STREAM_DISABLED;
         gen_q[s] <= '0;
+        gen_prev_q[s] <= '0;
         port_q[s] <= '0;
         port_shadow_q[s] <= '0;
         frame_q[s] <= '0;
@@ -225,6 +228,7 @@ module mrc_stream_ctl
           port_shadow_q[s] <= regs_ctl_port_write_port;
         end
 
+        gen_prev_q[s] <= gen_q[s];
         if (enter_flushing[s]) begin
           gen_q[s] <= gen_q[s] + GEN_W'(1);
         end
@@ -309,6 +313,7 @@ module mrc_stream_ctl
   // OUTPUTS
   assign regs_stream_state = state_q;
   assign regs_stream_gen = gen_q;
+  assign regs_stream_gen_prev = gen_prev_q;
   assign regs_stream_port = port_q;
   assign regs_stream_frame = frame_q;
   assign regs_fe_valid = fe_valid_q;

@@ -55,6 +55,7 @@ module mrc_top
   logic               [     TIME_W-1:0]               regs_timestamp;
   mrc_stream_state_e  [NUM_STREAMS-1:0]               regs_stream_state;
   logic               [NUM_STREAMS-1:0][   GEN_W-1:0] regs_stream_gen;
+  logic               [NUM_STREAMS-1:0][   GEN_W-1:0] regs_stream_gen_prev;
   logic               [NUM_STREAMS-1:0][  PORT_W-1:0] regs_stream_port;
   logic               [NUM_STREAMS-1:0][ FRAME_W-1:0] regs_stream_frame;
   logic                                               regs_fe_valid;
@@ -168,6 +169,7 @@ module mrc_top
       .regs_timestamp               (regs_timestamp),
       .regs_stream_state            (regs_stream_state),
       .regs_stream_gen              (regs_stream_gen),
+      .regs_stream_gen_prev         (regs_stream_gen_prev),
       .regs_stream_port             (regs_stream_port),
       .regs_stream_frame            (regs_stream_frame),
       .regs_fe_valid                (regs_fe_valid),
@@ -218,6 +220,7 @@ module mrc_top
       .mrc_pipe_rsp            (mrc_pipe_rsp),
       .regs_stream_state       (regs_stream_state),
       .regs_stream_gen         (regs_stream_gen),
+      .regs_stream_gen_prev    (regs_stream_gen_prev),
       .regs_stream_port        (regs_stream_port),
       .regs_stream_frame       (regs_stream_frame),
       .regs_fe_valid           (regs_fe_valid),
@@ -347,6 +350,7 @@ module mrc_top
       .ctx_fit_rdata            (ctx_fit_rdata),
       .regs_def_model           (regs_gcfg.def_model),
       .regs_stream_gen          (regs_stream_gen),
+      .regs_stream_gen_prev     (regs_stream_gen_prev),
       .regs_stream_frame        (regs_stream_frame),
       .regs_fe_valid            (regs_fe_valid),
       .regs_fe_mask             (regs_fe_mask),

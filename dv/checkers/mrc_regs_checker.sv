@@ -20,6 +20,7 @@ module mrc_regs_checker
 
     input mrc_stream_state_e [NUM_STREAMS-1:0]              regs_stream_state,
     input logic              [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
+    input logic              [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen_prev,
     input logic              [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
     input logic                                             regs_fe_valid,
     input logic              [NUM_STREAMS-1:0]              regs_fe_mask,
@@ -231,6 +232,16 @@ module mrc_regs_checker
                      history_valid_q && !entered_flushing |-> regs_stream_gen[s] == gen_prev_q[s])
     else $error("mrc_regs_checker: stream %0d changed generation outside a flush", s);
 
+    a_gen_prev_one_cycle :
+    assert property (@(posedge clk) disable iff (!armed) regs_stream_gen_prev[s] == gen_prev_q[s])
+    else
+      $error(
+          "mrc_regs_checker: stream %0d shows %0d as the generation of the cycle before, expected %0d",
+          s,
+          $sampled(regs_stream_gen_prev[s]),
+          $sampled(gen_prev_q[s])
+      );
+
     a_frame_zero_on_active :
     assert property (@(posedge clk) disable iff (!armed)
                      entered_active |-> regs_stream_frame[s] == '0)
@@ -266,6 +277,7 @@ bind mrc_regs mrc_regs_checker #(
     .mrc_host_irq                 (mrc_host_irq),
     .regs_stream_state            (regs_stream_state),
     .regs_stream_gen              (regs_stream_gen),
+    .regs_stream_gen_prev         (regs_stream_gen_prev),
     .regs_stream_frame            (regs_stream_frame),
     .regs_fe_valid                (regs_fe_valid),
     .regs_fe_mask                 (regs_fe_mask),

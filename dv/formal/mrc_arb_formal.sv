@@ -61,6 +61,19 @@ module mrc_arb_formal
 
   assign rst_n = reset_done_q;
 
+  // GENERATION OF THE CYCLE BEFORE
+  // The stream control registers the generation for the arbiter, with the
+  // same reset.
+  logic [NUM_STREAMS-1:0][GEN_W-1:0] regs_stream_gen_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_stream_gen_prev <= '0;
+    end else begin
+      regs_stream_gen_prev <= regs_stream_gen;
+    end
+  end
+
   // DESIGN
   logic [NUM_PORTS-1:0] mrc_pipe_req_ready;
   logic [NUM_PORTS-1:0] mrc_pipe_rsp_valid;
@@ -91,6 +104,7 @@ module mrc_arb_formal
       .mrc_pipe_rsp            (mrc_pipe_rsp),
       .regs_stream_state       (regs_stream_state),
       .regs_stream_gen         (regs_stream_gen),
+      .regs_stream_gen_prev    (regs_stream_gen_prev),
       .regs_stream_port        (regs_stream_port),
       .regs_stream_frame       (regs_stream_frame),
       .regs_fe_valid           (regs_fe_valid),
