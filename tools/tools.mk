@@ -4,17 +4,25 @@
 # Poppy keeps its compiled image in the cache folder, so each suite compiles
 # once and every later run of the same sources starts from that image.
 SIM_CACHE := $(BUILD_DIR)/sim/cache
-# Poppy can also leave a .poppy-<hash>.d folder in the folder it runs in. Copies
-# of the sources leave these out.
-SIM_SCRATCH := .poppy-*
 SIM_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE) --stop-after-errors 20
 
+# C sources on Poppy's command line are compiled in a .poppy-<hash>.d folder of
+# the folder it runs in, which a run stopped before its clean-up leaves behind.
+# The C sources of a suite are built into a shared library under build/ instead
+# and loaded with -sv_lib, so the simulator writes nothing outside build/.
+SIM_DPI_DIR := $(BUILD_DIR)/sim/dpi
+
+# $(call sim_dpi,TOP,C_SOURCES) builds the library, and sim_load names it to Poppy
+sim_dpi = mkdir -p $(SIM_DPI_DIR) && gcc $(MODEL_CFLAGS) -shared -o $(SIM_DPI_DIR)/$(1).so $(2) -lm
+sim_load = $(if $(strip $(2)),-sv_lib $(SIM_DPI_DIR)/$(1))
+
 # $(call sim_build,FILE_LIST,TOP,C_SOURCES)
-sim_build = mkdir -p $(SIM_CACHE) && poppy elab $(SIM_FLAGS) -f $(1) $(3) --top $(2)
+sim_build = mkdir -p $(SIM_CACHE) && $(if $(strip $(3)),$(call sim_dpi,$(2),$(3)) &&) \
+  poppy elab $(SIM_FLAGS) -f $(1) $(call sim_load,$(2),$(3)) --top $(2)
 
 # $(call sim_run,FILE_LIST,TOP,C_SOURCES) gives the template that dv/run_tests.py fills in
-sim_run = poppy sim $(SIM_FLAGS) -f $(1) $(3) --top $(2) --seed {seed} +seed={seed} \
-  +test={test} {plusargs}
+sim_run = poppy sim $(SIM_FLAGS) -f $(1) $(call sim_load,$(2),$(3)) --top $(2) --seed {seed} \
+  +seed={seed} +test={test} {plusargs}
 
 # Tests with +random_start begin with every state element of the design at a
 # random value drawn from the test's seed.
@@ -63,8 +71,8 @@ equiv_run = tools/equiv.sh $(1) $(3) $(4) $(5) $(RTL_LIST) $(EQUIV_WALL) \
 GATE_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
-# $(call sim_gates,FILE_LIST,TOP,SOURCES) gives the template that dv/run_tests.py
-# fills in. SOURCES holds the netlist and any C sources.
+# $(call sim_gates,FILE_LIST,TOP,NETLIST,C_SOURCES) gives the template that
+# dv/run_tests.py fills in. The library of the C sources comes from sim_dpi.
 sim_gates = poppy sim --timescale 1ns/1ps --stop-after-errors 20 --threads 2 -nospecify \
-  -DMRC_GATES -f $(1) $(GATE_CELL_MODELS) $(3) --top $(2) --seed {seed} +seed={seed} \
-  +test={test} {plusargs}
+  -DMRC_GATES -f $(1) $(GATE_CELL_MODELS) $(3) $(call sim_load,$(2),$(4)) --top $(2) \
+  --seed {seed} +seed={seed} +test={test} {plusargs}
