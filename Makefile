@@ -272,8 +272,8 @@ gates-reset: $(GATE_NETLIST)
 
 gates-test: $(GATE_NETLIST) $(MODEL_LIST)
 	$(RUN_TESTS) --suite gates-test --list dv/gates/list --logs $(GATE_DIR)/test \
-	  --timeout $(GATE_TIMEOUT) \
-	  --run "$(call sim_gates,dv/gates/gates.f,$(TB_TOP),$(GATE_NETLIST) $(model_sources))"
+	  --timeout $(GATE_TIMEOUT) --build "$(call sim_dpi,$(TB_TOP),$(model_sources))" \
+	  --run "$(call sim_gates,dv/gates/gates.f,$(TB_TOP),$(GATE_NETLIST),$(model_sources))"
 
 # MUTATION
 # Each row of the table is applied to its own copy under build/mutants/.
@@ -286,7 +286,6 @@ mutant_suite = --suite $(1) "$(call sim_build,$(2),$(3),$(4))" "$(call sim_run,$
 mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(MUTANT_ROWS),--only $(MUTANT_ROWS)) \
-	  $(foreach pattern,$(SIM_SCRATCH),--ignore '$(pattern)') \
 	  --plusarg-option "+random_start=$(SIM_RANDOM_START)" \
 	  $(call mutant_suite,top,$(TB_LIST),$(TB_TOP),$(model_sources)) \
 	  $(foreach bench,$(BENCHES),$(call mutant_suite,$(bench),dv/unit/$(bench)/$(bench).f,mrc_$(bench)_tb,))

@@ -82,21 +82,21 @@ def report_locations(rows):
     return 1 if moved else 0
 
 
-def copy_sources(work, ignore):
+def copy_sources(work):
     """Copy what the testbenches compile: the RTL, dv/ and the software header."""
     for folder in SOURCE_FOLDERS:
         if (ROOT / folder).exists():
             shutil.copytree(ROOT / folder, work / folder,
-                            ignore=shutil.ignore_patterns("__pycache__", *ignore))
+                            ignore=shutil.ignore_patterns("__pycache__"))
 
 
-def prepare(row, work, ignore):
+def prepare(row, work):
     """Copy the sources into the mutant's folder and patch the copy."""
     lines, index = locate(row)
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    copy_sources(work, ignore)
+    copy_sources(work)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     ending = "\n" if lines[index].endswith("\n") else ""
     lines[index] = indent + row["new"] + ending
@@ -225,8 +225,6 @@ def main():
                         help="a testbench: build command and run template")
     parser.add_argument("--plusarg-option", action="append", default=[],
                         metavar="PLUSARG=OPTIONS")
-    parser.add_argument("--ignore", action="append", default=[], metavar="PATTERN",
-                        help="file or folder names left out of every copy")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per simulation")
     parser.add_argument("--only", nargs="*", help="row ids to run")
@@ -262,7 +260,7 @@ def main():
     if baseline.exists():
         shutil.rmtree(baseline)
     baseline.mkdir(parents=True)
-    copy_sources(baseline, args.ignore)
+    copy_sources(baseline)
 
     # The shortest test of each suite runs alone and fills the simulator's cache for the
     # others, which then run side by side, longest first.
@@ -298,7 +296,7 @@ def main():
             return row, "not run", problems[row["id"]], 0.0
         work = ROOT / args.work / row["id"]
         try:
-            prepare(row, work, args.ignore)
+            prepare(row, work)
         except RowError as error:
             return row, "line gone", str(error), 0.0
         suite, test, seed, plusargs = plans[row["id"]]
