@@ -14,16 +14,18 @@ module mrc_fit
     input  logic         [WORD_W-1:0] ctx_fit_rdata,
 
     // Stream control
-    input  logic      [     TIME_W-1:0]              regs_timestamp,
-    input  mrc_gcfg_t                                regs_gcfg,
-    input  logic      [NUM_STREAMS-1:0][  GEN_W-1:0] regs_stream_gen,
-    input  logic      [NUM_STREAMS-1:0][FRAME_W-1:0] regs_stream_frame,
-    input  logic                                     regs_fe_valid,
-    input  logic      [NUM_STREAMS-1:0]              regs_fe_mask,
-    input  logic      [NUM_STREAMS-1:0]              regs_fe_commit_mask,
-    input  logic                                     regs_fit_start_valid,
-    input  logic      [   STREAM_W-1:0]              regs_fit_start_stream,
-    output logic      [NUM_STREAMS-1:0]              fit_regs_job_busy,
+    input  logic [ NUM_LEVELS-1:0][$bits(mrc_model_t)-1:0] regs_def_model,
+    input  logic [             3:0]                         regs_fit_spread,
+    input  logic [             3:0]                         regs_xi2_share,
+    input  logic [NUM_STREAMS-1:0][             GEN_W-1:0] regs_stream_gen,
+    input  logic [NUM_STREAMS-1:0][             GEN_W-1:0] regs_stream_gen_prev,
+    input  logic [NUM_STREAMS-1:0][           FRAME_W-1:0] regs_stream_frame,
+    input  logic                                           regs_fe_valid,
+    input  logic [NUM_STREAMS-1:0]                         regs_fe_mask,
+    input  logic [NUM_STREAMS-1:0]                         regs_fe_commit_mask,
+    input  logic                                           regs_fit_start_valid,
+    input  logic [   STREAM_W-1:0]                         regs_fit_start_stream,
+    output logic [NUM_STREAMS-1:0]                         fit_regs_job_busy,
 
     // Frame completion
     output logic                            fit_ledger_query_valid,
@@ -81,16 +83,10 @@ module mrc_fit
     READ_HIST
   } read_kind_e;
 
-  // The timestamp and most global fields are kept on the ports for later use.
+  // The slot's frame is read by the bound checker only, and no record read
+  // fills the whole context word.
   logic unused_inputs;
-  assign unused_inputs = ^{regs_timestamp, regs_gcfg.guard_cycles, regs_gcfg.fb_timeout,
-                           regs_gcfg.mad_max, regs_gcfg.vod_max, regs_gcfg.p0_max,
-                           regs_gcfg.block_cap, regs_gcfg.fallback_qp, regs_gcfg.qp_step,
-                           regs_gcfg.target_spread, regs_gcfg.initqp_thresh, regs_gcfg.initqp_qp,
-                           ledger_fit_slot.timed_out, ledger_fit_slot.frame,
-                           ctx_fit_rdata[WORD_W-1:$bits(
-      mrc_fparam_t
-  )]};
+  assign unused_inputs = ^{ledger_fit_slot.frame, ctx_fit_rdata[WORD_W-1:$bits(mrc_fparam_t)]};
 
   logic [NUM_STREAMS-1:0] push_mask;
   logic pick_valid;
@@ -98,6 +94,8 @@ module mrc_fit
   // Read by the bound checker only.
   logic [PICK_W-1:0] pick_stream;
   logic [7:0] queue_fill;
+  logic engine_busy;
+  logic engine_fitted;
   // verilator lint_on UNUSEDSIGNAL
   mrc_job_t pick_job;
   logic pick_take;
@@ -159,9 +157,7 @@ module mrc_fit
   logic [MAD_W-1:0] fill_mad;
   logic [VOD_W-1:0] fill_vod;
   logic engine_start;
-  logic engine_busy;
   logic engine_done;
-  logic engine_fitted;
   mrc_model_t engine_model;
   logic [4:0] engine_fits;
   logic [MAD_W-1:0] engine_mad_pred;
@@ -191,7 +187,7 @@ module mrc_fit
   ) u_queue (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .regs_stream_gen      (regs_stream_gen),
+      .regs_stream_gen_prev (regs_stream_gen_prev),
       .regs_stream_frame    (regs_stream_frame),
       .regs_fe_valid        (regs_fe_valid),
       .regs_fe_mask         (regs_fe_mask),
@@ -413,7 +409,7 @@ module mrc_fit
   always_comb begin
     level_init = '0;
     if (init_level_q <= LAST_LEVEL) begin
-      level_init.model = mrc_model_t'(regs_gcfg.def_model[init_level_q]);
+      level_init.model = mrc_model_t'(regs_def_model[init_level_q]);
     end
   end
 
@@ -504,8 +500,8 @@ module mrc_fit
       .start_count      (5'(older_q) + 5'd1),
       .start_model      (level_word_q.model),
       .start_fits       (level_word_q.fits),
-      .fit_spread       (regs_gcfg.fit_spread),
-      .xi2_share        (regs_gcfg.xi2_share),
+      .fit_spread       (regs_fit_spread),
+      .xi2_share        (regs_xi2_share),
       .busy             (engine_busy),
       .done_valid       (engine_done),
       .done_fitted      (engine_fitted),
@@ -680,8 +676,5 @@ module mrc_fit
   end
 
   assign fit_regs_job_busy = busy_q;
-
-  logic unused_engine;
-  assign unused_engine = ^{engine_busy, engine_fitted};
 
 endmodule

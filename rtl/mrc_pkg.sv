@@ -294,7 +294,6 @@ package mrc_pkg;
     logic [PORT_W-1:0] port;
     mrc_tag_t tag;
     logic [STREAM_W-1:0] stream;
-    logic [GEN_W-1:0] gen;
     logic [FRAME_W-1:0] frame;
     logic [BLOCK_W-1:0] block;
     logic [ALLOC_W-1:0] alloc;
@@ -335,7 +334,6 @@ package mrc_pkg;
   // closing-slot totals from mrc_ledger to mrc_fit
   typedef struct packed {
     logic closed;  // complete, or timed out
-    logic timed_out;
     logic [FRAME_W-1:0] frame;
     logic signed [FBITS_W-1:0] bits;  // exact total, or committed plus outstanding allocations
   } mrc_slot_status_t;
