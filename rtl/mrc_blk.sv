@@ -82,7 +82,8 @@ module mrc_blk
   blk_meta_t meta_s18;
   blk_meta_t meta_s21;
   blk_record_t record_s9;
-  blk_record_t record_s11;
+  blk_record_t record_s10;
+  blk_record_t record_s12;
   blk_record_t record_s13;
   blk_record_t record_s14;
   blk_record_t record_s15;
@@ -127,7 +128,8 @@ module mrc_blk
       .meta_s18              (meta_s18),
       .meta_s21              (meta_s21),
       .record_s9             (record_s9),
-      .record_s11            (record_s11),
+      .record_s10            (record_s10),
+      .record_s12            (record_s12),
       .record_s13            (record_s13),
       .record_s14            (record_s14),
       .record_s15            (record_s15),
@@ -197,7 +199,8 @@ module mrc_blk
       .cap_zero_s13    (cap_zero_s13),
       .share_shift_s13 (share_shift_s13),
       .num_zero_s15    (num_zero_s15),
-      .record_s11      (record_s11),
+      .record_s10      (record_s10),
+      .record_s12      (record_s12),
       .record_s13      (record_s13),
       .record_s14      (record_s14),
       .record_s15      (record_s15),

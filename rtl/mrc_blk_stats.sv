@@ -53,7 +53,8 @@ module mrc_blk_stats
     output blk_meta_t   meta_s18,
     output blk_meta_t   meta_s21,
     output blk_record_t record_s9,
-    output blk_record_t record_s11,
+    output blk_record_t record_s10,
+    output blk_record_t record_s12,
     output blk_record_t record_s13,
     output blk_record_t record_s14,
     output blk_record_t record_s15,
@@ -322,7 +323,8 @@ module mrc_blk_stats
   assign meta_s18   = meta_table_q[stage_slot_q[18]];
   assign meta_s21   = meta_table_q[stage_slot_q[21]];
   assign record_s9  = record_table_q[stage_slot_q[9][SHORT_SLOT_W-1:0]];
-  assign record_s11 = record_table_q[stage_slot_q[11][SHORT_SLOT_W-1:0]];
+  assign record_s10 = record_table_q[stage_slot_q[10][SHORT_SLOT_W-1:0]];
+  assign record_s12 = record_table_q[stage_slot_q[12][SHORT_SLOT_W-1:0]];
   assign record_s13 = record_table_q[stage_slot_q[13][SHORT_SLOT_W-1:0]];
   assign record_s14 = record_table_q[stage_slot_q[14][SHORT_SLOT_W-1:0]];
   assign record_s15 = record_table_q[stage_slot_q[15][SHORT_SLOT_W-1:0]];

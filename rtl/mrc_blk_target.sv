@@ -1,4 +1,4 @@
-// Stages 11 to 17 of the block pipeline: cap and share targets, block target B and LOG2 of X.
+// Stages 10 to 17 of the block pipeline: cap and share targets, block target B and LOG2 of X.
 module mrc_blk_target
   import mrc_pkg::*;
   import mrc_blk_pkg::*;
@@ -22,7 +22,8 @@ module mrc_blk_target
     input logic num_zero_s15,
     /* verilator lint_off UNUSEDSIGNAL */
     // Each stage reads only the fields it needs from the records.
-    input blk_record_t record_s11,
+    input blk_record_t record_s10,
+    input blk_record_t record_s12,
     input blk_record_t record_s13,
     input blk_record_t record_s14,
     input blk_record_t record_s15,
@@ -36,7 +37,7 @@ module mrc_blk_target
     output blk_target_t target_s21
 );
 
-  // STAGES 11 TO 13: CAP TARGET
+  // STAGES 10 TO 13: CAP TARGET
   /* verilator lint_off UNUSEDSIGNAL */
   // The valid outputs of the scalers are compared with the stage valids by the checker.
   logic cap_scale_valid;
@@ -49,8 +50,9 @@ module mrc_blk_target
   mrc_blk_scale u_scale_cap (
       .clk        (clk),
       .rst_n      (rst_n),
+      .bits_valid (stage_valid_q[10]),
+      .in_bits    (record_s10.bits),
       .in_valid   (stage_valid_q[11]),
-      .in_bits    (record_s11.bits),
       .in_mantissa(div_out_quotient),
       .in_shift   (cap_shift_s11),
       .out_valid  (cap_scale_valid),
@@ -79,7 +81,7 @@ module mrc_blk_target
     end
   end
 
-  // STAGES 13 TO 15: SHARE TARGET, BLOCK TARGET B AND X = (B << 4) - xi2
+  // STAGES 12 TO 15: SHARE TARGET, BLOCK TARGET B AND X = (B << 4) - xi2
   logic [ALLOC_W-1:0] share_scale_value;
   logic [ALLOC_W-1:0] share_target_s15;
   logic signed [X_W-1:0] share_x_s15;
@@ -90,8 +92,9 @@ module mrc_blk_target
   mrc_blk_scale u_scale_share (
       .clk        (clk),
       .rst_n      (rst_n),
+      .bits_valid (stage_valid_q[12]),
+      .in_bits    (record_s12.bits),
       .in_valid   (stage_valid_q[13]),
-      .in_bits    (record_s13.bits),
       .in_mantissa(div_out_quotient),
       .in_shift   (share_shift_s13),
       .out_valid  (share_scale_valid),
