@@ -21,6 +21,8 @@ module mrc_fit_predict
   localparam int unsigned SQSUM_W = SQ_W + 4;
   localparam int unsigned PROD_W = SQSUM_W + 4;  // p * SXX and SX * SX
   localparam int unsigned SUM_HALF_W = SUM_W / 2;
+  localparam int unsigned SQSUM_HALF_W = SQSUM_W / 2;
+  localparam int unsigned PAIR_PROD_W = SQSUM_W - SQSUM_HALF_W + 4;  // p * half of SXX or SXY
   localparam int unsigned GAIN_W = RATIO_W + SUM_W;
   localparam int unsigned K_LIMIT_W = 44;
   localparam int unsigned K_W = K_LIMIT_W + 1;
@@ -77,6 +79,9 @@ module mrc_fit_predict
 
   // POST-PROCESSING
   logic [3:0] pairs;
+  logic [3:0] pairs_q;
+  logic [PAIR_PROD_W-1:0] p_sxx_partial_q[2];
+  logic [PAIR_PROD_W-1:0] p_sxy_partial_q[2];
   logic [PROD_W-1:0] p_sxx_q;
   logic [PROD_W-1:0] p_sxy_q;
   logic [SUM_W-1:0] p_last_q;
@@ -241,11 +246,21 @@ module mrc_fit_predict
   end
 
   // PRODUCTS OF THE SUMS
+  // The pair count is registered as the sequence leaves idle. Its products with SXX and SXY are
+  // taken in halves and summed in PRED_SUM to keep the multiply cycle short.
+  always_ff @(posedge clk) begin
+    if (state_q == PRED_IDLE && start_q[DRAIN-1]) begin
+      pairs_q <= pairs;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == PRED_MULTIPLY) begin
-      p_sxx_q <= PROD_W'(pairs * sum_xx_q);
-      p_sxy_q <= PROD_W'(pairs * sum_xy_q);
-      p_last_q <= SUM_W'(pairs * last_q);
+      p_sxx_partial_q[0] <= PAIR_PROD_W'(pairs_q * sum_xx_q[SQSUM_W-1:SQSUM_HALF_W]);
+      p_sxx_partial_q[1] <= PAIR_PROD_W'(pairs_q * sum_xx_q[SQSUM_HALF_W-1:0]);
+      p_sxy_partial_q[0] <= PAIR_PROD_W'(pairs_q * sum_xy_q[SQSUM_W-1:SQSUM_HALF_W]);
+      p_sxy_partial_q[1] <= PAIR_PROD_W'(pairs_q * sum_xy_q[SQSUM_HALF_W-1:0]);
+      p_last_q <= SUM_W'(pairs_q * last_q);
       sx_partial_q[0] <= PROD_W'(sum_x_q[SUM_W-1:SUM_HALF_W] * sum_x_q[SUM_W-1:SUM_HALF_W]);
       sx_partial_q[1] <= PROD_W'(sum_x_q[SUM_W-1:SUM_HALF_W] * sum_x_q[SUM_HALF_W-1:0]);
       sx_partial_q[2] <= '0;
@@ -259,6 +274,8 @@ module mrc_fit_predict
 
   always_ff @(posedge clk) begin
     if (state_q == PRED_SUM) begin
+      p_sxx_q <= (PROD_W'(p_sxx_partial_q[0]) << SQSUM_HALF_W) + PROD_W'(p_sxx_partial_q[1]);
+      p_sxy_q <= (PROD_W'(p_sxy_partial_q[0]) << SQSUM_HALF_W) + PROD_W'(p_sxy_partial_q[1]);
       sx_square_q <= (sx_partial_q[0] << (2 * SUM_HALF_W)) + (sx_partial_q[1] << (SUM_HALF_W + 1)) +
                      sx_partial_q[3];
       sx_sy_q <= (sxy_partial_q[0] << (2 * SUM_HALF_W)) +
@@ -345,7 +362,7 @@ module mrc_fit_predict
       .start_valid(divide_start),
       .start_dividend((value_q >>> DIVIDEND_LIMIT_W) != 0 ? DIVIDEND_W'(1) << DIVIDEND_LIMIT_W :
                                                             DIVIDEND_W'(value_q)),
-      .start_divisor(pairs),
+      .start_divisor(pairs_q),
       .busy(divide_busy),
       .quotient(quotient)
   );
