@@ -416,7 +416,7 @@ bind mrc_fit mrc_fit_checker #(
     .start_level_write        (state_q == FIT_INIT_LEVELS || state_q == FIT_QUEUE),
     .log_xi1_lookup           (u_engine.u_log.xi1_valid),
     .log_offset_lookup        (u_engine.u_log.stage_q[2] || u_engine.u_log.stage_q[3]),
-    .xi2_share                (regs_gcfg.xi2_share),
+    .xi2_share                (regs_xi2_share),
     .engine_sum_s             (u_engine.sum_s_q),
     .engine_count             (u_engine.count_q)
 );
