@@ -503,7 +503,12 @@ Block pipeline stages
 the cycle n cycles after the issue cycle (stage 0). Every stage does at most
 one add or one multiply, and a leading-one scan that feeds a shift has a
 stage of its own. A multiply wider than 18 x 18 is split into partial
-products that are summed in the next stage.
+products that are summed in the next stage. The two products by a divider
+quotient are built differently, because the quotient leaves the divider
+register with a wide fan-out. The stage before it forms 3R from the record,
+each radix-4 digit of the quotient then selects 0, R, 2R or 3R, and the seven
+rows are only reduced to a sum and a carry word. The carry chain is left to
+the next stage.
 
 ``mrc_blk`` holds the stage valids and the slot numbers of the requests in
 flight. The stages are split into four modules, and each keeps the in-flight
@@ -522,7 +527,7 @@ table it writes and reads it out for the later stages:
      - 6 to 10, with the shared divider
      - SumC + C, QP keys
    * - ``mrc_blk_target``
-     - 11 to 17
+     - 11 to 17, with 3R in stages 10 and 12
      - targets
    * - ``mrc_blk_writeback``
      - 18 to 22
@@ -566,14 +571,16 @@ table it writes and reads it out for the later stages:
      - Normalized share operands into the divider, s. Key 6 x ``LOG2(NM)`` +
        12 x ``log2_xi1`` + 67,584.
    * - 10
-     - Key bounds for the lowest and highest reachable QP.
+     - Key bounds for the lowest and highest reachable QP. 3R for the cap
+       target.
    * - 11 to 13
-     - Cap ratio qk leaves the divider in stage 11. R x qk as partial
-       products, their sum, then the shift by sk and the cap.
-   * - 13 to 15
-     - Share ratio q leaves the divider in stage 13. R x q as partial
-       products, their sum, then the shift by s. In stage 15, B is the
-       smaller of the share and cap targets and X = (B << 4) - xi2.
+     - Cap ratio qk leaves the divider in stage 11. R x qk in carry-save
+       form, its sum, then the shift by sk and the cap.
+   * - 12 to 15
+     - 3R for the share target in stage 12. Share ratio q leaves the
+       divider in stage 13. R x q in carry-save form, its sum, then the
+       shift by s. In stage 15, B is the smaller of the share and cap
+       targets and X = (B << 4) - xi2.
    * - 14
      - (B << 4) - xi2 for the cap target.
    * - 16
