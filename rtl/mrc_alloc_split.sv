@@ -167,7 +167,9 @@ module mrc_alloc_split
       rest_q        <= BUDGET_W'(split_quotient);
       share_level_q <= '0;
     end else if (share_write) begin
-      rest_q        <= rest_q - share_magnitude;
+      // The top level takes all that is left, so the rest is cleared instead of subtracted. That
+      // keeps the state decode off the carry chain.
+      rest_q        <= (share_state_q == SHARE_MUL) ? '0 : rest_q - BUDGET_W'(split_quotient);
       share_level_q <= share_level_q + 1'b1;
     end
   end
