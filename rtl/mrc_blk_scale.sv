@@ -44,9 +44,8 @@ module mrc_blk_scale
   end
 
   // One radix-4 digit picks 0, 1, 2 or 3 times the bits.
-  function automatic logic [MULTIPLE_W-1:0] digit_multiple(input logic [1:0] digit,
-                                                           input logic [MULTIPLE_W-1:0] x1,
-                                                           input logic [MULTIPLE_W-1:0] x3);
+  function automatic logic [MULTIPLE_W-1:0] digit_multiple(
+      input logic [1:0] digit, input logic [MULTIPLE_W-1:0] x1, input logic [MULTIPLE_W-1:0] x3);
     case (digit)
       2'd0: digit_multiple = '0;
       2'd1: digit_multiple = x1;
@@ -56,9 +55,8 @@ module mrc_blk_scale
   endfunction
 
   // Three rows into a sum and a carry row.
-  function automatic carry_save_t compress(input logic [PRODUCT_W-1:0] a,
-                                           input logic [PRODUCT_W-1:0] b,
-                                           input logic [PRODUCT_W-1:0] c);
+  function automatic carry_save_t compress(
+      input logic [PRODUCT_W-1:0] a, input logic [PRODUCT_W-1:0] b, input logic [PRODUCT_W-1:0] c);
     compress.sum   = a ^ b ^ c;
     compress.carry = ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
@@ -92,11 +90,11 @@ module mrc_blk_scale
     rows[DIGITS] = in_mantissa[RATIO_W-1] ? PRODUCT_W'(bits_x1_q) << (2 * DIGITS) : '0;
   end
 
-  assign tree_low = compress(rows[0], rows[1], rows[2]);
+  assign tree_low  = compress(rows[0], rows[1], rows[2]);
   assign tree_high = compress(rows[3], rows[4], rows[5]);
-  assign tree_mid = compress(tree_low.sum, tree_low.carry, tree_high.sum);
+  assign tree_mid  = compress(tree_low.sum, tree_low.carry, tree_high.sum);
   assign tree_last = compress(tree_mid.sum, tree_mid.carry, tree_high.carry);
-  assign partial = compress(tree_last.sum, tree_last.carry, rows[6]);
+  assign partial   = compress(tree_last.sum, tree_last.carry, rows[6]);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
