@@ -9,10 +9,10 @@ module mrc_ledger_formal
     parameter int unsigned LIFE_GROUPS       = 2,
     parameter int unsigned WAIT_LIMIT        = 2,            // accepted requests not yet taken
     parameter int unsigned FRAME_REQUESTS    = 138240,       // served requests per frame
-    parameter bit          DRIVE_AGES        = 1'b1,         // age groups begin, so entries die
     parameter bit          CHECK_ENTRIES     = 1'b1,         // pool and shadow assertions
-    parameter bit          CHECK_BALANCE     = 1'b1,         // a_inflight_balance
     parameter bit          CHECK_SLOTS       = 1'b0,         // slot counts, age and stale flags
+    parameter bit          CHECK_OWED        = 1'b0,         // in-flight total against the slot counts
+    parameter bit          ONE_ALLOC         = 1'b0,         // one served take carries an allocation
     parameter bit          CHECK_INVARIANTS  = 1'b1          // invariants for induction
 ) (
     input logic clk,
@@ -50,6 +50,17 @@ module mrc_ledger_formal
     input logic            [NUM_STREAMS-1:0] fe_mask
 );
 
+  // SIZES
+  // The tasks run two ports, four streams and a pool of two or four entries
+  // per port, against 384 entries, age groups of 32 requests, a life of ten
+  // groups and 64 streams in the product. The pool's free pick, age compare and death decode are the same
+  // logic at every depth, and a property of the watched stream or of one
+  // entry names no depth, so a deeper pool only adds entries that behave
+  // alike. Ages of two requests (AGE_GROUP_LSB) and a life of two groups let
+  // entries die within a few cycles. WAIT_LIMIT keeps a take's group at most
+  // one behind the last one begun, as the request FIFO does at full size.
+  // Every data width is the package's, since the ledger takes them from
+  // there. ONE_ALLOC (see ALLOCATION TOKEN) narrows the allocations instead.
   localparam int unsigned INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned ENTRY_W = $clog2(LEDGER_DEPTH);
   localparam int unsigned HOLD_W = $clog2(ISSUE_INTERVAL);
@@ -319,7 +330,7 @@ module mrc_ledger_formal
   logic [NUM_PORTS-1:0][AGE_GROUP_W-1:0] current_group_q;  // last group begun
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_age
-    assign age_valid[port] = DRIVE_AGES && accept_valid[port] &&
+    assign age_valid[port] = accept_valid[port] &&
         (accepted_q[port] & NUMBER_W'((1 << AGE_GROUP_LSB) - 1)) == '0;
     assign age_group[port] = AGE_GROUP_W'(accepted_q[port] >> AGE_GROUP_LSB);
 
@@ -456,9 +467,6 @@ module mrc_ledger_formal
   logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_live_q;
   logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_filled_q;
   logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0][TAG_REUSE_W-1:0] shadow_reuse_q;
-  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_current_q;  // written back since its stream's setup
-  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_expired_q;  // its frame timed out while it was out
-  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] slot_timed_out;  // its frame's slot shows the timeout now
   logic [NUM_PORTS-1:0] retire_expected;
   logic [NUM_PORTS-1:0][ENTRY_W-1:0] retire_entry;
   logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] shadow_stale_q;
@@ -515,7 +523,6 @@ module mrc_ledger_formal
       logic entry_take;
       logic entry_fill;
       logic entry_retire;
-      logic entry_setup;
       logic entry_die;
       logic entry_flush;
       logic entry_fe;
@@ -525,7 +532,6 @@ module mrc_ledger_formal
       assign entry_take = arb_ledger_take[port] && take_entry == ENTRY_W'(entry);
       assign entry_fill = wb_valid && wb_port == PORT_W'(port) && wb_entry == ENTRY_W'(entry);
       assign entry_retire = retire_expected[port] && retire_entry[port] == ENTRY_W'(entry);
-      assign entry_setup = setup_valid && setup_cfg.stream == entry_record.stream;
       assign entry_die = age_valid[port] &&
           entry_record.group == age_group[port] - AGE_GROUP_W'(LIFE_GROUPS);
       assign entry_flush = 32'(entry_record.stream) < NUM_STREAMS &&
@@ -534,37 +540,22 @@ module mrc_ledger_formal
           stream_fe[INDEX_W'(entry_record.stream)];
       assign shadow_live_next[port][entry] = entry_take ||
           (shadow_live_q[port][entry] && !entry_retire && !entry_die);
-      assign slot_timed_out[port][entry] = 32'(entry_record.stream) < NUM_STREAMS &&
-          u_ledger.slot_valid[INDEX_W'(entry_record.stream)][entry_record.frame[0]] &&
-          u_ledger.slot_frame[INDEX_W'(entry_record.stream)][entry_record.frame[0]] ==
-          entry_record.frame &&
-          u_ledger.slot_timed_out[INDEX_W'(entry_record.stream)][entry_record.frame[0]];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          shadow_live_q[port][entry]    <= 1'b0;
-          shadow_filled_q[port][entry]  <= 1'b0;
-          shadow_reuse_q[port][entry]   <= '0;
-          shadow_current_q[port][entry] <= 1'b0;
-          shadow_expired_q[port][entry] <= 1'b0;
+          shadow_live_q[port][entry]   <= 1'b0;
+          shadow_filled_q[port][entry] <= 1'b0;
+          shadow_reuse_q[port][entry]  <= '0;
         end else if (entry_take) begin
-          shadow_live_q[port][entry]    <= 1'b1;
-          shadow_filled_q[port][entry]  <= 1'b0;
-          shadow_reuse_q[port][entry]   <= ledger_arb_free_tag[port].reuse;
-          shadow_current_q[port][entry] <= 1'b0;
-          shadow_expired_q[port][entry] <= 1'b0;
+          shadow_live_q[port][entry]   <= 1'b1;
+          shadow_filled_q[port][entry] <= 1'b0;
+          shadow_reuse_q[port][entry]  <= ledger_arb_free_tag[port].reuse;
         end else begin
           if (entry_retire || entry_die) begin
             shadow_live_q[port][entry] <= 1'b0;
           end
           if (entry_fill) begin
-            shadow_filled_q[port][entry]  <= 1'b1;
-            shadow_current_q[port][entry] <= 1'b1;
-          end else if (entry_setup) begin
-            shadow_current_q[port][entry] <= 1'b0;
-          end
-          if (slot_timed_out[port][entry] && shadow_filled_q[port][entry]) begin
-            shadow_expired_q[port][entry] <= 1'b1;
+            shadow_filled_q[port][entry] <= 1'b1;
           end
         end
       end
@@ -863,44 +854,19 @@ module mrc_ledger_formal
     end
   end
 
-  // STREAM BALANCE
-  // While a stream keeps the generation of its setup, its in-flight total
-  // must be the allocation of its written, unanswered entries outside
-  // timed-out frames. The design takes writebacks and counted feedback one
-  // cycle after the shadow does, so the shadow flags are delayed to match.
-  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] balance_live_q;
-  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] balance_filled_q;
-  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] balance_current_q;
-  logic [NUM_STREAMS-1:0] balance_on_q;
-  logic [NUM_STREAMS-1:0] balance_ready_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      balance_live_q    <= '0;
-      balance_filled_q  <= '0;
-      balance_current_q <= '0;
-      balance_on_q      <= '0;
-      balance_ready_q   <= '0;
-    end else begin
-      balance_live_q    <= shadow_live_q;
-      balance_filled_q  <= shadow_filled_q;
-      balance_current_q <= shadow_current_q;
-      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        if (stream_setup[stream]) begin
-          balance_on_q[stream] <= 1'b1;
-        end else if (flush[stream] && active_q[stream]) begin
-          balance_on_q[stream] <= 1'b0;
-        end
-      end
-      balance_ready_q <= balance_on_q & ~stream_setup;
-    end
-  end
-
-  // One stream is checked, picked by a free constant, so the balance shown
-  // for it holds for every stream.
+  // WATCHED STREAM
+  // One stream is checked, picked by a free constant, so the slot counts and
+  // the balance shown for it hold for every stream.
   logic [INDEX_W-1:0] watch_stream_q;  // no reset and never written
-  logic [FBITS_W-1:0] expected_inflight;
   logic [FBITS_W-1:0] design_inflight;
+  logic [NUM_STREAMS-1:0][1:0] timer_pending;
+  logic [NUM_STREAMS-1:0] timer_armed;
+  logic [NUM_STREAMS-1:0] setup_q;
+  logic watch_current;
+  logic watch_closing;
+  logic pending_current;
+  logic [NUM_PORTS-1:0] pool_wb_valid;
+  logic [NUM_PORTS-1:0][ENTRY_W-1:0] pool_wb_entry;
 
   always_ff @(posedge clk) begin
     watch_stream_q <= watch_stream_q;
@@ -909,53 +875,10 @@ module mrc_ledger_formal
   a_env_watch_stream :
   assume property (@(posedge clk) 32'(watch_stream_q) < NUM_STREAMS);
 
-  always_comb begin
-    expected_inflight = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
-        if (balance_live_q[port][entry] && balance_filled_q[port][entry] &&
-            balance_current_q[port][entry] && !shadow_expired_q[port][entry] &&
-            !slot_timed_out[port][entry] && record_table_q[port][entry].served &&
-            record_table_q[port][entry].stream == STREAM_W'(watch_stream_q)) begin
-          expected_inflight += FBITS_W'(record_table_q[port][entry].alloc);
-        end
-      end
-    end
-  end
-
   assign design_inflight = u_ledger.stream_alloc_total[watch_stream_q] -
       u_ledger.stream_sample[watch_stream_q].fb_alloc_total;
-
-  if (CHECK_BALANCE) begin : g_check
-    a_inflight_balance :
-    assert property (@(posedge clk) !balance_ready_q[watch_stream_q] ||
-        design_inflight == expected_inflight);
-  end
-
-  // BALANCE INVARIANTS
-  // The in-flight total is the sum of what the stream's two frame slots owe,
-  // and a slot that has not timed out owes exactly the allocation of its
-  // counted entries. A slot that expired with blocks outstanding has its
-  // timeout on the way. These make the balance provable by induction.
-  logic [NUM_PORTS-1:0][LEDGER_DEPTH-1:0] counted;
-  logic [1:0][FBITS_W-1:0] slot_owed;
-  logic [1:0][BLOCK_W-1:0] slot_blocks;
-  logic [FBITS_W-1:0] slots_owed;
-  logic [NUM_STREAMS-1:0][1:0] timer_pending;
-  logic [NUM_STREAMS-1:0] timer_armed;
-  logic watch_current;
-  logic watch_closing;
-  logic entries_held;
-  logic entries_owned;
-  logic entries_current;
-  logic generation_kept;
-  logic [NUM_STREAMS-1:0] setup_q;
-  logic settled;  // set up before the last cycle and not flushed
-  logic fresh;
-  logic pending_current;
-
-  logic [NUM_PORTS-1:0] pool_wb_valid;
-  logic [NUM_PORTS-1:0][ENTRY_W-1:0] pool_wb_entry;
+  assign watch_current = u_ledger.stream_current[watch_stream_q];
+  assign watch_closing = !watch_current;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pool_wb
     assign pool_wb_valid[port] = u_ledger.g_port[port].u_pool.wb_valid_q;
@@ -972,301 +895,6 @@ module mrc_ledger_formal
       setup_q <= '0;
     end else begin
       setup_q <= stream_setup;
-    end
-  end
-
-  assign settled = balance_on_q[watch_stream_q] && !setup_q[watch_stream_q];
-  assign watch_current = u_ledger.stream_current[watch_stream_q];
-  assign watch_closing = !watch_current;
-
-  // Every live served entry of a settled stream was taken since its setup,
-  // on its bound port and with its generation, and one whose frame timed
-  // out is no longer in an open frame. A written one belongs to its own
-  // port once the ledger has taken its writeback, and a counted one is in
-  // the slot of its frame. This holds for the shadow flags and for their
-  // copies of one cycle before, and the copies give the slot totals.
-  logic [1:0][NUM_PORTS-1:0][LEDGER_DEPTH-1:0] view_live;
-  logic [1:0][NUM_PORTS-1:0][LEDGER_DEPTH-1:0] view_filled;
-  logic [1:0][NUM_PORTS-1:0][LEDGER_DEPTH-1:0] view_current;
-
-  assign view_live = {balance_live_q, shadow_live_q};
-  assign view_filled = {balance_filled_q, shadow_filled_q};
-  assign view_current = {balance_current_q, shadow_current_q};
-
-  always_comb begin
-    slot_owed       = '0;
-    slot_blocks     = '0;
-    entries_held    = 1'b1;
-    entries_owned   = 1'b1;
-    entries_current = 1'b1;
-    for (int view = 0; view < 2; view++) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
-          automatic record_t record = record_table_q[port][entry];
-          automatic logic mine = view_live[view][port][entry] && record.served &&
-              record.stream == STREAM_W'(watch_stream_q);
-          automatic logic written = mine && view_filled[view][port][entry];
-          automatic logic owner_known = view == 1 || !(u_ledger.served_wb_valid_q &&
-              u_ledger.served_wb_q.port == PORT_W'(port) && pool_wb_entry[port] == ENTRY_W'(entry));
-          automatic logic slot_holds =
-              u_ledger.slot_valid[watch_stream_q][record.frame[0]] &&
-              u_ledger.slot_frame[watch_stream_q][record.frame[0]] == record.frame;
-
-          if (view == 1) begin
-            counted[port][entry] = written && view_current[view][port][entry] &&
-                !shadow_expired_q[port][entry];
-          end
-          if (mine && (record.gen != stream_gen_q[watch_stream_q] ||
-                       PORT_W'(port) != bound_port_q[watch_stream_q] ||
-                       (shadow_expired_q[port][entry] && slot_holds &&
-                        !u_ledger.slot_timed_out[watch_stream_q][record.frame[0]]))) begin
-            entries_current = 1'b0;
-          end
-          if (written && !view_current[view][port][entry]) begin
-            entries_current = 1'b0;
-          end
-          if (written && owner_known && u_ledger.stream_owner[watch_stream_q] != PORT_W'(port)) begin
-            entries_owned = 1'b0;
-          end
-          if (written && !shadow_expired_q[port][entry] && !slot_holds) begin
-            entries_held = 1'b0;
-          end
-        end
-      end
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
-        if (counted[port][entry]) begin
-          slot_owed[record_table_q[port][entry].frame[0]] += FBITS_W'(record_table_q[port][entry].alloc);
-          slot_blocks[record_table_q[port][entry].frame[0]] += BLOCK_W'(1);
-        end
-      end
-    end
-  end
-
-  // Retires of the cycle before, which the ledger counts now
-  logic [NUM_PORTS-1:0] retired_q;
-  logic [NUM_PORTS-1:0][ENTRY_W-1:0] retired_entry_q;
-  logic retire_counted_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retired_q <= '0;
-    end else begin
-      retired_q <= retire_expected;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    retired_entry_q <= retire_entry;
-  end
-
-  always_comb begin
-    automatic logic [1:0] hits = '0;
-    retire_counted_ok = 1'b1;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      automatic record_t record = record_table_q[port][retired_entry_q[port]];
-      if (retired_q[port] && counted[port][retired_entry_q[port]]) begin
-        hits += 2'd1;
-        if (u_ledger.fb_slot_hit_s3[watch_stream_q] != 2'(1 << record.frame[0]) ||
-            u_ledger.fb_alloc_s3[watch_stream_q] != record.alloc) begin
-          if (!u_ledger.slot_expired[watch_stream_q][record.frame[0]] ||
-              !(u_ledger.slot_timed_out[watch_stream_q][record.frame[0]] ||
-                timer_pending[watch_stream_q][1]) ||
-              u_ledger.fb_slot_hit_s3[watch_stream_q] != '0) begin
-            retire_counted_ok = 1'b0;
-          end
-        end
-      end
-    end
-    if (u_ledger.fb_slot_hit_s3[watch_stream_q] != '0 && hits != 2'd1) begin
-      retire_counted_ok = 1'b0;
-    end
-  end
-
-  // The copies of one cycle before differ from the shadow flags only where
-  // a take, retire, writeback or setup came in that cycle, and an entry is
-  // current only once written.
-  logic copies_ok;
-  logic setup_valid_q;
-  logic [STREAM_W-1:0] setup_stream_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      setup_valid_q <= 1'b0;
-    end else begin
-      setup_valid_q <= setup_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    setup_stream_q <= setup_cfg.stream;
-  end
-
-  always_comb begin
-    copies_ok = 1'b1;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
-        automatic logic taken = issue_q.valid && issue_q.port == PORT_W'(port) &&
-            issue_q.entry == ENTRY_W'(entry);
-        automatic logic written = pool_wb_valid[port] && pool_wb_entry[port] == ENTRY_W'(entry);
-        automatic logic retired = retired_q[port] && retired_entry_q[port] == ENTRY_W'(entry);
-        automatic logic set_up = setup_valid_q &&
-            setup_stream_q == record_table_q[port][entry].stream;
-        if (balance_live_q[port][entry] != shadow_live_q[port][entry] &&
-            !(balance_live_q[port][entry] ? retired : taken)) begin
-          copies_ok = 1'b0;
-        end
-        if (balance_filled_q[port][entry] != shadow_filled_q[port][entry] &&
-            !(balance_filled_q[port][entry] ? taken : written)) begin
-          copies_ok = 1'b0;
-        end
-        if (balance_current_q[port][entry] != shadow_current_q[port][entry] &&
-            !(balance_current_q[port][entry] ? (taken || set_up) : written)) begin
-          copies_ok = 1'b0;
-        end
-        if ((!shadow_filled_q[port][entry] && shadow_current_q[port][entry]) ||
-            (!balance_filled_q[port][entry] && balance_current_q[port][entry]) ||
-            (taken && (balance_live_q[port][entry] || !shadow_live_q[port][entry] ||
-                       shadow_filled_q[port][entry])) ||
-            (retired && (!balance_live_q[port][entry] || shadow_live_q[port][entry])) ||
-            (written && (balance_filled_q[port][entry] || !shadow_filled_q[port][entry] ||
-                         balance_current_q[port][entry] || !shadow_current_q[port][entry]))) begin
-          copies_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  // The ledger's copy of the generation trails the stream's own by one
-  // cycle. A stream stays inactive for a while after its flush.
-  always_comb begin
-    generation_kept = 1'b1;
-    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      if (flush_age_q[stream] == '0 ||
-          (flush_age_q[stream] <= CYCLES_W'(2) && active_q[stream]) ||
-          u_ledger.gen_q[stream] !=
-          stream_gen_q[stream] - GEN_W'(flush_age_q[stream] == CYCLES_W'(1))) begin
-        generation_kept = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    slots_owed = '0;
-    for (int slot = 0; slot < 2; slot++) begin
-      if (!u_ledger.slot_timed_out[watch_stream_q][slot]) begin
-        slots_owed += u_ledger.slot_out_alloc[watch_stream_q][slot];
-      end
-    end
-  end
-
-  // A stream is set up again only once none of its served entries is live,
-  // and a frame end never opens a frame number that a live served entry of
-  // the stream still carries. Only the balance tasks take these. Entry age
-  // cannot replace the second, because an entry on an idle port never dies,
-  // and the slot tasks use the feedback lag instead.
-  logic [NUM_STREAMS-1:0] frame_unused;  // no live served entry carries the current frame
-
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_no_alias
-    logic clean;
-    logic new_frame;
-
-    always_comb begin
-      clean = 1'b1;
-      new_frame = 1'b1;
-      frame_unused[stream] = 1'b1;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
-          if (shadow_live_q[port][entry] && record_table_q[port][entry].served &&
-              record_table_q[port][entry].stream == STREAM_W'(stream)) begin
-            clean = 1'b0;
-            if (record_table_q[port][entry].frame == stream_frame_q[stream] + 1'b1) begin
-              new_frame = 1'b0;
-            end
-            if (record_table_q[port][entry].frame == stream_frame_q[stream]) begin
-              frame_unused[stream] = 1'b0;
-            end
-          end
-        end
-      end
-    end
-
-    if (CHECK_BALANCE) begin : g_assume
-      a_env_setup_clean :
-      assume property (@(posedge clk) !stream_setup[stream] || clean);
-
-      a_env_fe_new_frame :
-      assume property (@(posedge clk) !stream_fe[stream] || new_frame);
-    end
-  end
-
-  // In the cycle after a setup the stream starts from nothing: no served
-  // entry is live, its totals, slots and timer are clear, and no frame end,
-  // counted feedback or served writeback is on its way.
-  always_comb begin
-    fresh = stream_frame_q[watch_stream_q] == '0 && !fe_seen_q[watch_stream_q] &&
-        u_ledger.stream_alloc_total[watch_stream_q] == '0 &&
-        u_ledger.stream_sample[watch_stream_q].fb_alloc_total == '0 && !watch_current &&
-        u_ledger.slot_valid[watch_stream_q] == 2'b01 &&
-        u_ledger.slot_frame[watch_stream_q][0] == '0 &&
-        u_ledger.slot_expired[watch_stream_q] == '0 &&
-        u_ledger.slot_timed_out[watch_stream_q] == '0 &&
-        u_ledger.slot_outstanding[watch_stream_q] == '0 &&
-        u_ledger.slot_out_alloc[watch_stream_q] == '0 && !timer_armed[watch_stream_q] &&
-        timer_pending[watch_stream_q] == '0 && !u_ledger.fe_apply[watch_stream_q] &&
-        u_ledger.fb_slot_hit_s3[watch_stream_q] == '0 && !(u_ledger.served_wb_valid_q &&
-        u_ledger.served_wb_q.stream == STREAM_W'(watch_stream_q));
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
-        if (shadow_live_q[port][entry] && record_table_q[port][entry].served &&
-            record_table_q[port][entry].stream == STREAM_W'(watch_stream_q)) begin
-          fresh = 1'b0;
-        end
-      end
-    end
-  end
-
-  // A served writeback of the cycle before, and only that, waits in the
-  // ledger's register while the stream's
-  // frame end is held back by the settle count, and a frame end in the
-  // ledger's register was taken in the cycle before, with no request of the
-  // stream in the block pipeline, the slot it reopens done and no live
-  // served entry of the frame it opens.
-  logic served_wb_ok;
-  logic fe_register_ok;
-
-  assign served_wb_ok = !u_ledger.served_wb_valid_q ||
-      (32'(u_ledger.served_wb_q.port) < NUM_PORTS &&
-       pool_wb_valid[u_ledger.served_wb_q.port] &&
-       record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].stream ==
-       u_ledger.served_wb_q.stream &&
-       record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].served &&
-       record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].alloc ==
-       u_ledger.served_wb_q.alloc &&
-       record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].frame[0] ==
-       u_ledger.served_wb_q.slot &&
-       (32'(u_ledger.served_wb_q.stream) >= NUM_STREAMS ||
-        (settle_q[INDEX_W'(u_ledger.served_wb_q.stream)] == 2'(SETTLE_CYCLES) &&
-         record_table_q[u_ledger.served_wb_q.port][pool_wb_entry[u_ledger.served_wb_q.port]].frame ==
-         stream_frame_q[INDEX_W'(u_ledger.served_wb_q.stream)])));
-
-  always_comb begin
-    fe_register_ok = 1'b1;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (pool_wb_valid[port] && (!shadow_filled_q[port][pool_wb_entry[port]] ||
-          (record_table_q[port][pool_wb_entry[port]].served &&
-           !(u_ledger.served_wb_valid_q && u_ledger.served_wb_q.port == PORT_W'(port))))) begin
-        fe_register_ok = 1'b0;
-      end
-    end
-    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      if (u_ledger.fe_apply[stream] && (!fe_seen_q[stream] || fe_age_q[stream] != CYCLES_W'(1) ||
-          in_blk_q[stream] || settle_q[stream] != '0 || !frame_unused[stream] ||
-          (u_ledger.slot_valid[stream][!u_ledger.stream_current[stream]] &&
-           !u_ledger.slot_done[stream][!u_ledger.stream_current[stream]]))) begin
-        fe_register_ok = 1'b0;
-      end
     end
   end
 
@@ -1287,91 +915,6 @@ module mrc_ledger_formal
         end
       end
     end
-  end
-
-  if (CHECK_BALANCE && CHECK_INVARIANTS) begin : g_balance_invariant
-    a_balance_on :
-    assert property (@(posedge clk) balance_on_q == active_q && served_wb_ok && fe_register_ok);
-
-    a_setup_fresh :
-    assert property (@(posedge clk) !setup_q[watch_stream_q] || fresh);
-
-    a_inflight_slots :
-    assert property (@(posedge clk) !settled ||
-        design_inflight == slots_owed);
-
-    a_slot_owed :
-    assert property (@(posedge clk) !settled ||
-        ((u_ledger.slot_timed_out[watch_stream_q][0] ||
-          (u_ledger.slot_out_alloc[watch_stream_q][0] == slot_owed[0] &&
-           u_ledger.slot_outstanding[watch_stream_q][0] == slot_blocks[0])) &&
-         (u_ledger.slot_timed_out[watch_stream_q][1] ||
-          (u_ledger.slot_out_alloc[watch_stream_q][1] == slot_owed[1] &&
-           u_ledger.slot_outstanding[watch_stream_q][1] == slot_blocks[1]))));
-
-    a_entries_held :
-    assert property (@(posedge clk) !settled ||
-        (entries_held && entries_owned && entries_current));
-
-    a_generation_kept :
-    assert property (@(posedge clk) !reset_done_q || generation_kept);
-
-    a_current_slot :
-    assert property (@(posedge clk) !settled ||
-        (!u_ledger.slot_expired[watch_stream_q][watch_current] &&
-         !u_ledger.slot_timed_out[watch_stream_q][watch_current] &&
-         u_ledger.slot_valid[watch_stream_q][watch_current] &&
-         (u_ledger.fe_apply[watch_stream_q] ?
-          (watch_current != stream_frame_q[watch_stream_q][0] &&
-           u_ledger.slot_frame[watch_stream_q][watch_current] ==
-           stream_frame_q[watch_stream_q] - 1'b1) :
-          (watch_current == stream_frame_q[watch_stream_q][0] &&
-           u_ledger.slot_frame[watch_stream_q][watch_current] == stream_frame_q[watch_stream_q]))));
-
-    a_expired_slot :
-    assert property (@(posedge clk) !settled ||
-        !u_ledger.slot_expired[watch_stream_q][watch_closing] ||
-        u_ledger.slot_timed_out[watch_stream_q][watch_closing] ||
-        u_ledger.slot_outstanding[watch_stream_q][watch_closing] == '0 ||
-        timer_pending[watch_stream_q] != '0);
-
-    // A slot times out only after it expires. An armed timer has not expired
-    // its slot yet, and the one pending timeout belongs to an expired slot
-    // that has not timed out.
-    a_timer_state :
-    assert property (@(posedge clk) !settled ||
-        ((u_ledger.slot_timed_out[watch_stream_q] & ~u_ledger.slot_expired[watch_stream_q]) == '0 &&
-         timer_pending[watch_stream_q] != 2'b11 &&
-         (!timer_armed[watch_stream_q] || (timer_pending[watch_stream_q] == '0 &&
-          !u_ledger.slot_expired[watch_stream_q][watch_closing] &&
-          !u_ledger.slot_timed_out[watch_stream_q][watch_closing])) &&
-         (timer_pending[watch_stream_q] == '0 ||
-          (u_ledger.slot_expired[watch_stream_q][watch_closing] &&
-           !u_ledger.slot_timed_out[watch_stream_q][watch_closing]))));
-
-    // Feedback counted in the cycle before hits one slot, carries no
-    // allocation when there is none, and never lands on a slot that has
-    // timed out, times out now or that a frame end reopens.
-    a_counted_feedback :
-    assert property (@(posedge clk) !settled ||
-        ((u_ledger.fb_slot_hit_s3[watch_stream_q] != '0 || u_ledger.fb_alloc_s3[watch_stream_q] == '0) &&
-         u_ledger.fb_slot_hit_s3[watch_stream_q] != 2'b11 &&
-         (u_ledger.fb_slot_hit_s3[watch_stream_q] & u_ledger.slot_timed_out[watch_stream_q]) == '0 &&
-         !((u_ledger.fe_apply[watch_stream_q] || timer_pending[watch_stream_q][1]) &&
-           u_ledger.fb_slot_hit_s3[watch_stream_q][watch_closing])));
-
-    // A feedback counted in the cycle before is the retire of one counted
-    // entry of the stream, and the retire of a counted entry is counted
-    // unless its slot had expired, and then the timeout fires now at the
-    // latest.
-    a_counted_retire :
-    assert property (@(posedge clk) !settled || retire_counted_ok);
-
-    a_flag_copies :
-    assert property (@(posedge clk) copies_ok);
-
-    a_pending_current :
-    assert property (@(posedge clk) pending_current);
   end
 
   // SLOT COUNTS
@@ -1531,6 +1074,7 @@ module mrc_ledger_formal
   logic entries_fresh_ok;
   logic feedback_lag_ok;
   logic slot_totals_ok;
+  logic slot_alloc_ok;
   logic watch_slots_ok;
   logic landing_ok;
 
@@ -1666,25 +1210,277 @@ module mrc_ledger_formal
   // feedback in the ledger's register
   always_comb begin
     slot_totals_ok = counted_hit != 2'b11;
+    slot_alloc_ok = 1'b1;
     for (int slot = 0; slot < 2; slot++) begin
       automatic logic [MEMBER_W-1:0] owed_blocks = member_blocks[slot] + lost_blocks_q[slot] +
           MEMBER_W'(counted_hit[slot]);
       if (!u_ledger.slot_timed_out[watch_stream_q][slot] &&
-          (u_ledger.slot_outstanding[watch_stream_q][slot] != BLOCK_W'(owed_blocks) ||
-           u_ledger.slot_out_alloc[watch_stream_q][slot] != member_alloc[slot] + lost_alloc_q[slot] +
-           (counted_hit[slot] ? FBITS_W'(u_ledger.fb_alloc_s3[watch_stream_q]) : '0))) begin
+          u_ledger.slot_outstanding[watch_stream_q][slot] != BLOCK_W'(owed_blocks)) begin
         slot_totals_ok = 1'b0;
+      end
+      if (!u_ledger.slot_timed_out[watch_stream_q][slot] &&
+          u_ledger.slot_out_alloc[watch_stream_q][slot] != member_alloc[slot] + lost_alloc_q[slot] +
+          (counted_hit[slot] ? FBITS_W'(u_ledger.fb_alloc_s3[watch_stream_q]) : '0)) begin
+        slot_alloc_ok = 1'b0;
       end
       if (!(watch_fe_apply && watch_reopen == slot[0]) &&
           32'(member_blocks[slot]) + 32'(lost_blocks_q[slot]) + 32'(counted_hit[slot]) +
           32'(on_way_blocks[slot]) > 32'(frame_takes_q[slot])) begin
         slot_totals_ok = 1'b0;
       end
-      if (32'(frame_takes_q[slot]) > FRAME_REQUESTS ||
-          (lost_blocks_q[slot] == '0 && lost_alloc_q[slot] != '0)) begin
+      if (32'(frame_takes_q[slot]) > FRAME_REQUESTS) begin
         slot_totals_ok = 1'b0;
       end
+      if (lost_blocks_q[slot] == '0 && lost_alloc_q[slot] != '0) begin
+        slot_alloc_ok = 1'b0;
+      end
     end
+  end
+
+  // IN-FLIGHT TOTAL AGAINST THE SLOT COUNTS
+  // While the watched stream is active, its in-flight total is what its
+  // slots that have not timed out owe, and so, by the slot counts, the
+  // allocations of its members and lost blocks and of the feedback counted
+  // in the ledger's register. This is the balance with entry death.
+  logic owed_window;
+  logic [FBITS_W-1:0] owed_by_slots;
+  logic [FBITS_W-1:0] owed_by_members;
+  logic owed_setup_ok;
+  logic owed_current_ok;
+  logic owed_timer_ok;
+  logic owed_expired_ok;
+  logic owed_count_ok;
+  logic owed_reopen_ok;
+  logic owed_flush_ok;
+
+  assign owed_window = active_q[watch_stream_q] && !setup_q[watch_stream_q];
+
+  always_comb begin
+    owed_by_slots   = '0;
+    owed_by_members = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!u_ledger.slot_timed_out[watch_stream_q][slot]) begin
+        owed_by_slots += u_ledger.slot_out_alloc[watch_stream_q][slot];
+        owed_by_members += member_alloc[slot] + lost_alloc_q[slot] +
+            (counted_hit[slot] ? FBITS_W'(u_ledger.fb_alloc_s3[watch_stream_q]) : '0);
+      end
+    end
+  end
+
+  // The ledger's slot state of the watched stream. In the cycle after a
+  // setup no frame end, count or served writeback is on its way. The
+  // current slot is open. A slot times out only after it expires, and a
+  // pending timeout belongs to the expired closing slot. Counted feedback
+  // hits one slot that has not timed out and that no frame end or timeout
+  // takes now. A frame end reopens only a slot that is done and, unless it
+  // timed out, owes nothing, and a slot not yet opened owes nothing.
+  always_comb begin
+    owed_setup_ok = 1'b1;
+    owed_current_ok = 1'b1;
+    owed_timer_ok = 1'b1;
+    owed_expired_ok = 1'b1;
+    owed_count_ok = 1'b1;
+    owed_reopen_ok = 1'b1;
+    owed_flush_ok = (!active_q[watch_stream_q] || flush_age_q[watch_stream_q] > CYCLES_W'(4));
+    for (int stage = 2; stage <= 3; stage++) begin
+      if (u_ledger.flush_valid_q[stage] && u_ledger.flush_stream_q[stage] == STREAM_W'(watch_stream_q) &&
+          flush_age_q[watch_stream_q] != CYCLES_W'(stage + 1)) begin
+        owed_flush_ok = 1'b0;
+      end
+    end
+    if (setup_q[watch_stream_q] && (watch_fe_apply || counted_hit != '0 ||
+        u_ledger.fb_alloc_s3[watch_stream_q] != '0 || timer_armed[watch_stream_q] ||
+        timer_pending[watch_stream_q] != '0 || u_ledger.stream_alloc_total[watch_stream_q] != '0 ||
+        u_ledger.stream_sample[watch_stream_q].fb_alloc_total != '0 ||
+        u_ledger.slot_valid[watch_stream_q] != 2'b01 || watch_current ||
+        u_ledger.slot_timed_out[watch_stream_q] != '0 ||
+        u_ledger.slot_expired[watch_stream_q] != '0 ||
+        u_ledger.slot_outstanding[watch_stream_q] != '0 ||
+        u_ledger.slot_out_alloc[watch_stream_q] != '0 ||
+        (u_ledger.served_wb_valid_q && u_ledger.served_wb_q.stream == STREAM_W'(watch_stream_q)))) begin
+      owed_setup_ok = 1'b0;
+    end
+    if (owed_window && (u_ledger.slot_expired[watch_stream_q][watch_current] ||
+        u_ledger.slot_timed_out[watch_stream_q][watch_current] ||
+        !u_ledger.slot_valid[watch_stream_q][watch_current])) begin
+      owed_current_ok = 1'b0;
+    end
+    if (owed_window &&
+        ((u_ledger.slot_timed_out[watch_stream_q] & ~u_ledger.slot_expired[watch_stream_q]) != '0 ||
+         timer_pending[watch_stream_q] == 2'b11 ||
+         (timer_armed[watch_stream_q] && (timer_pending[watch_stream_q] != '0 ||
+          u_ledger.slot_expired[watch_stream_q][watch_closing] ||
+          u_ledger.slot_timed_out[watch_stream_q][watch_closing])) ||
+         (timer_pending[watch_stream_q] != '0 &&
+          (!u_ledger.slot_expired[watch_stream_q][watch_closing] ||
+           u_ledger.slot_timed_out[watch_stream_q][watch_closing])))) begin
+      owed_timer_ok = 1'b0;
+    end
+    if (owed_window && u_ledger.slot_expired[watch_stream_q][watch_closing] &&
+        !u_ledger.slot_timed_out[watch_stream_q][watch_closing] &&
+        u_ledger.slot_outstanding[watch_stream_q][watch_closing] != '0 &&
+        timer_pending[watch_stream_q] == '0) begin
+      owed_expired_ok = 1'b0;
+    end
+    if (owed_window && ((counted_hit == '0 && u_ledger.fb_alloc_s3[watch_stream_q] != '0) ||
+        counted_hit == 2'b11 || (counted_hit & u_ledger.slot_timed_out[watch_stream_q]) != '0 ||
+        ((watch_fe_apply || timer_pending[watch_stream_q][1]) && counted_hit[watch_closing]))) begin
+      owed_count_ok = 1'b0;
+    end
+    if (owed_window && watch_fe_apply && u_ledger.slot_valid[watch_stream_q][watch_closing] &&
+        (!u_ledger.slot_done[watch_stream_q][watch_closing] ||
+         (!u_ledger.slot_timed_out[watch_stream_q][watch_closing] &&
+          u_ledger.slot_out_alloc[watch_stream_q][watch_closing] != '0))) begin
+      owed_reopen_ok = 1'b0;
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      if (owed_window && !u_ledger.slot_valid[watch_stream_q][slot] &&
+          (u_ledger.slot_outstanding[watch_stream_q][slot] != '0 ||
+           u_ledger.slot_out_alloc[watch_stream_q][slot] != '0 ||
+           u_ledger.slot_timed_out[watch_stream_q][slot])) begin
+        owed_reopen_ok = 1'b0;
+      end
+    end
+  end
+
+  if (CHECK_OWED && CHECK_INVARIANTS) begin : g_owed_invariant
+    a_owed_setup :
+    assert property (@(posedge clk) owed_setup_ok);
+
+    a_owed_current :
+    assert property (@(posedge clk) owed_current_ok);
+
+    a_owed_timer :
+    assert property (@(posedge clk) owed_timer_ok);
+
+    a_owed_expired :
+    assert property (@(posedge clk) owed_expired_ok);
+
+    a_owed_count :
+    assert property (@(posedge clk) owed_count_ok);
+
+    a_owed_reopen :
+    assert property (@(posedge clk) owed_reopen_ok);
+
+    a_owed_flush :
+    assert property (@(posedge clk) owed_flush_ok);
+  end
+
+  if (CHECK_OWED && CHECK_INVARIANTS) begin : g_owed_total
+    a_owed_slots :
+    assert property (@(posedge clk) !owed_window || design_inflight == owed_by_slots);
+  end
+
+  if (CHECK_OWED) begin : g_owed_check
+    a_inflight_owed :
+    assert property (@(posedge clk) !owed_window || design_inflight == owed_by_members);
+  end
+
+  // ALLOCATION TOKEN
+  // With ONE_ALLOC, at most one served take of a trace carries a nonzero
+  // allocation. No control path of the ledger or of this harness reads an
+  // allocation: it is only stored, copied, added and subtracted (the count
+  // register ORs the allocations of ports that count, and at most one port
+  // counts for a stream). Every allocation total is then a sum over the
+  // takes of a trace, each with a coefficient fixed by the control, and the
+  // allocation properties are equalities of such sums, or say that a sum is
+  // zero. A property that holds whenever one take carries an allocation of
+  // any value holds for every mix of allocations. The token invariants keep
+  // the allocation in one place, which spares the solver the sums.
+  logic alloc_take;
+  logic alloc_spent_q;
+  logic [PORT_W-1:0] alloc_port_q;
+  logic [ENTRY_W-1:0] alloc_entry_q;
+  logic [ALLOC_W-1:0] alloc_value_q;
+  logic token_ok;
+
+  assign alloc_take = take_valid && take_served && take_alloc != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_spent_q <= 1'b0;
+      alloc_port_q  <= '0;
+      alloc_entry_q <= '0;
+      alloc_value_q <= '0;
+    end else if (alloc_take) begin
+      alloc_spent_q <= 1'b1;
+      alloc_port_q  <= take_port;
+      alloc_entry_q <= take_entry;
+      alloc_value_q <= take_alloc;
+    end
+  end
+
+  if (ONE_ALLOC) begin : g_one_alloc
+    a_env_one_alloc :
+    assume property (@(posedge clk) !alloc_take || !alloc_spent_q);
+  end
+
+  always_comb begin
+    automatic record_t token_record = record_table_q[alloc_port_q][alloc_entry_q];
+    automatic logic token_held = token_record.alloc != '0 && (shadow_live_q[alloc_port_q][alloc_entry_q] ||
+        pending_q[alloc_port_q][alloc_entry_q] ||
+        (pool_wb_valid[alloc_port_q] && pool_wb_entry[alloc_port_q] == alloc_entry_q));
+    token_ok = (alloc_spent_q || alloc_value_q == '0) && 32'(alloc_port_q) < NUM_PORTS;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < LEDGER_DEPTH; entry++) begin
+        if ((shadow_live_q[port][entry] || pending_q[port][entry] ||
+             (pool_wb_valid[port] && pool_wb_entry[port] == ENTRY_W'(entry))) &&
+            record_table_q[port][entry].alloc != '0 &&
+            (PORT_W'(port) != alloc_port_q || ENTRY_W'(entry) != alloc_entry_q ||
+             record_table_q[port][entry].alloc != alloc_value_q)) begin
+          token_ok = 1'b0;
+        end
+      end
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      if (lost_alloc_q[slot] != '0 &&
+          (lost_alloc_q[slot] != FBITS_W'(alloc_value_q) || token_held)) begin
+        token_ok = 1'b0;
+      end
+    end
+    if (lost_alloc_q[0] != '0 && lost_alloc_q[1] != '0) begin
+      token_ok = 1'b0;
+    end
+    if (u_ledger.fb_alloc_s3[watch_stream_q] != '0 &&
+        (u_ledger.fb_alloc_s3[watch_stream_q] != alloc_value_q || token_held ||
+         lost_alloc_q != '0)) begin
+      token_ok = 1'b0;
+    end
+  end
+
+  // The stream's totals and slots hold the allocation at most once.
+  logic token_total_ok;
+
+  always_comb begin
+    automatic record_t token_record = record_table_q[alloc_port_q][alloc_entry_q];
+    automatic logic token_on_way = token_record.alloc != '0 &&
+        (pending_q[alloc_port_q][alloc_entry_q] ||
+         (pool_wb_valid[alloc_port_q] && pool_wb_entry[alloc_port_q] == alloc_entry_q));
+    automatic logic [FBITS_W-1:0] value = FBITS_W'(alloc_value_q);
+    automatic logic [FBITS_W-1:0] total = u_ledger.stream_alloc_total[watch_stream_q];
+    automatic logic [FBITS_W-1:0] released = u_ledger.stream_sample[watch_stream_q].fb_alloc_total;
+    token_total_ok = (total == '0 || (total == value && !token_on_way)) &&
+        (released == '0 || (released == value && total == value));
+    for (int slot = 0; slot < 2; slot++) begin
+      if (u_ledger.slot_out_alloc[watch_stream_q][slot] != '0 &&
+          (u_ledger.slot_out_alloc[watch_stream_q][slot] != value || token_on_way)) begin
+        token_total_ok = 1'b0;
+      end
+    end
+    if (u_ledger.slot_out_alloc[watch_stream_q][0] != '0 &&
+        u_ledger.slot_out_alloc[watch_stream_q][1] != '0) begin
+      token_total_ok = 1'b0;
+    end
+  end
+
+  if (ONE_ALLOC && CHECK_OWED && CHECK_INVARIANTS) begin : g_alloc_total
+    a_alloc_total :
+    assert property (@(posedge clk) !owed_window || token_total_ok);
+  end
+
+  if (ONE_ALLOC && CHECK_INVARIANTS) begin : g_alloc_token
+    a_alloc_token :
+    assert property (@(posedge clk) token_ok);
   end
 
   // AGE
@@ -1734,8 +1530,13 @@ module mrc_ledger_formal
   end
 
   if (CHECK_SLOTS) begin : g_slot_check
-    a_slot_owes_members :
+    a_slot_owes_blocks :
     assert property (@(posedge clk) slot_totals_ok);
+  end
+
+  if (CHECK_SLOTS) begin : g_slot_alloc
+    a_slot_owes_alloc :
+    assert property (@(posedge clk) slot_alloc_ok);
   end
 
   if (CHECK_SLOTS && CHECK_INVARIANTS) begin : g_member_invariant
