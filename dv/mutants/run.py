@@ -24,11 +24,8 @@ UNIT_SEED = 1
 SOURCE_FOLDERS = ("rtl", "dv", "sw")
 
 # Results that pass the run. A survivor passes only with a waiver or a proof
-# recorded in the result column of the table. A row whose result begins with
-# "open" is a known survivor, listed with its reason like a known-issue test:
-# it is reported on every run and does not fail the target.
+# recorded in the result column of the table.
 ACCEPTED_SURVIVOR_NOTES = ("waived", "equivalent")
-KNOWN_OPEN_NOTE = "open"
 
 
 class RowError(Exception):
@@ -321,19 +318,13 @@ def main():
     # REPORT
     summary = {}
     report = []
-    open_rows = []
     for row, outcome, detail, seconds in results:
         test = row["added_test"] or row["test"]
         note = row["result"]
-        known_open = outcome == "survived" and note.startswith(KNOWN_OPEN_NOTE)
-        accepted = outcome == "killed" or known_open or (
+        accepted = outcome == "killed" or (
             outcome == "survived" and note.startswith(ACCEPTED_SURVIVOR_NOTES))
         summary[outcome] = summary.get(outcome, 0) + 1
-        verdict = "KNOWN" if known_open else "PASS" if accepted else "FAIL"
-        if outcome == "killed" and note.startswith(KNOWN_OPEN_NOTE):
-            detail = "known open row is killed, record it in the table: " + detail
-        if known_open:
-            open_rows.append(row["id"])
+        verdict = "PASS" if accepted else "FAIL"
         if not accepted:
             failed += 1
         line = (f"{verdict:5} {row['id']} {row['class']:7} {row['file']}:{row['line']} "
@@ -345,8 +336,7 @@ def main():
     (ROOT / args.work / "results.tsv").write_text(
         "id\toutcome\ttest\tseconds\tdetail\n" + "\n".join(report) + "\n")
     counts = ", ".join(f"{count} {name}" for name, count in sorted(summary.items()))
-    known = f", known open: {' '.join(open_rows)}" if open_rows else ""
-    print(f"mutants: {len(results)} rows: {counts}; {failed} not accepted{known}")
+    print(f"mutants: {len(results)} rows: {counts}; {failed} not accepted")
     return 1 if failed else 0
 
 
