@@ -298,7 +298,8 @@ mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 # when another fails, and the table of results is printed at the end.
 FORMAL_DIR := $(abspath $(BUILD_DIR)/formal)
 FORMAL_JOBS ?= 2
-FORMAL_TASKS := mrc_ledger.balance_deep mrc_ledger.balance mrc_ledger.slots mrc_arb.prove mrc_ledger.entries mrc_ledger.entries_small
+FORMAL_TASKS := mrc_arb.prove mrc_ledger.entries mrc_ledger.entries_small mrc_ledger.slots \
+  mrc_ledger.members mrc_ledger.owed mrc_ledger.owed_alloc mrc_ledger.balance_state mrc_ledger.balance
 formal_targets := $(addprefix formal-,$(FORMAL_TASKS))
 # abc can hang when TERM is unset and TMPDIR is long, as on a CI machine.
 formal_run = cd dv/formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$(1)_$(2) $(1).sby $(2)
