@@ -38,6 +38,7 @@ module mrc_ledger_checker
     // Stream state
     input logic        [NUM_STREAMS-1:0][  GEN_W-1:0]              regs_stream_gen,
     input logic        [NUM_STREAMS-1:0]                           stream_setup,
+    input logic        [NUM_STREAMS-1:0]                           stream_flush,
     input logic        [NUM_STREAMS-1:0]                           stream_wb,
     input logic        [NUM_STREAMS-1:0]                           fe_apply,
     input logic        [NUM_STREAMS-1:0]                           stream_current,
@@ -722,6 +723,27 @@ module mrc_ledger_checker
   assert property (@(posedge clk) disable iff (!armed) $onehot0(flush_now))
   else $error("mrc_ledger_checker: streams %b flush in one cycle", flush_now);
 
+  // A flush reaches the stream's frame timers three cycles after its
+  // generation advances, and only then.
+  logic [NUM_STREAMS-1:0][2:0] flush_steps_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_steps_q <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        flush_steps_q[stream] <= {flush_steps_q[stream][1:0], flush_now[stream]};
+      end
+    end
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_flush_timer
+    a_owed_flush :
+    assert property (@(posedge clk) disable iff (!armed)
+        stream_flush[stream] == flush_steps_q[stream][2])
+    else $error("mrc_ledger_checker: stream %0d flush at the timers out of step", stream);
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stale
     logic [DEPTH-1:0] reference_stale_q;
     logic [DEPTH-1:0] design_stale;
@@ -856,6 +878,7 @@ bind mrc_ledger mrc_ledger_checker #(
     .fb_slot_hit_s3       (fb_slot_hit_s3),
     .regs_stream_gen      (regs_stream_gen),
     .stream_setup         (stream_setup),
+    .stream_flush         (stream_flush),
     .stream_wb            (stream_wb),
     .fe_apply             (fe_apply),
     .stream_current       (stream_current),
@@ -867,4 +890,143 @@ bind mrc_ledger mrc_ledger_checker #(
     .slot_alloc           (slot_alloc),
     .slot_outstanding     (slot_outstanding),
     .slot_out_alloc       (slot_out_alloc)
+);
+
+// Slot and timer state of one stream of the ledger.
+module mrc_ledger_stream_checker
+  import mrc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                            setup_valid,
+    input logic                            flush,
+    input logic                            fe_valid,
+    input logic [        1:0]              fb_slot_hit,
+    input logic [ALLOC_W-1:0]              fb_alloc,
+    input logic                            wb_valid,
+    input logic                            current_q,
+    input logic                            timer_armed_q,
+    input logic [        1:0]              timer_pending_q,
+    input logic [FBITS_W-1:0]              alloc_total,
+    input logic [FBITS_W-1:0]              released,
+    input logic [        1:0]              slot_valid,
+    input logic [        1:0]              slot_expired,
+    input logic [        1:0]              slot_done,
+    input logic [        1:0]              slot_timed_out,
+    input logic [        1:0][BLOCK_W-1:0] slot_outstanding,
+    input logic [        1:0][FBITS_W-1:0] slot_out_alloc
+);
+
+  logic armed;
+
+  mrc_checker_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  // OPEN WINDOW
+  // From the cycle after a setup until the flush reaches the timers. A flush
+  // clears the timers and leaves an expired slot without its timeout.
+  logic open_q;
+  logic setup_q;
+  logic closing;
+
+  assign closing = !current_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q  <= 1'b0;
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= setup_valid;
+      if (setup_valid) begin
+        open_q <= 1'b1;
+      end else if (flush) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_owed_setup :
+  assert property (@(posedge clk) disable iff (!armed)
+      setup_q |-> (alloc_total == '0 && released == '0 && slot_valid == 2'b01 && !current_q &&
+                   slot_expired == '0 && slot_timed_out == '0 && slot_outstanding == '0 &&
+                   slot_out_alloc == '0 && !timer_armed_q && timer_pending_q == '0 &&
+                   fb_slot_hit == '0 && fb_alloc == '0 && !wb_valid && !fe_valid))
+  else $error("mrc_ledger_stream_checker: state left over from before the setup");
+
+  a_owed_current :
+  assert property (@(posedge clk) disable iff (!armed)
+      open_q |-> (slot_valid[current_q] && !slot_expired[current_q] && !slot_timed_out[current_q]))
+  else $error("mrc_ledger_stream_checker: current slot %0d not open", current_q);
+
+  a_owed_timer :
+  assert property (@(posedge clk) disable iff (!armed)
+      open_q |-> ((slot_timed_out & ~slot_expired) == '0 && timer_pending_q != 2'b11 &&
+                  (!timer_armed_q || (timer_pending_q == '0 && !slot_expired[closing] &&
+                                      !slot_timed_out[closing])) &&
+                  (timer_pending_q == '0 || (slot_expired[closing] && !slot_timed_out[closing]))))
+  else
+    $error(
+        "mrc_ledger_stream_checker: timer armed %0b pending %b with expired %b timed out %b",
+        timer_armed_q,
+        timer_pending_q,
+        slot_expired,
+        slot_timed_out
+    );
+
+  a_owed_expired :
+  assert property (@(posedge clk) disable iff (!armed)
+      (open_q && slot_expired[closing] && !slot_timed_out[closing] &&
+       slot_outstanding[closing] != '0) |-> timer_pending_q != '0)
+  else $error("mrc_ledger_stream_checker: expired slot with blocks outstanding and no timeout");
+
+  a_owed_count :
+  assert property (@(posedge clk) disable iff (!armed)
+      open_q |-> ((fb_slot_hit != '0 || fb_alloc == '0) && fb_slot_hit != 2'b11 &&
+                  (fb_slot_hit & slot_timed_out) == '0 &&
+                  !((fe_valid || timer_pending_q[1]) && fb_slot_hit[closing])))
+  else $error("mrc_ledger_stream_checker: feedback counted on slots %b", fb_slot_hit);
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    a_owed_reopen :
+    assert property (@(posedge clk) disable iff (!armed)
+        (open_q && (!slot_valid[slot] ||
+                    (fe_valid && slot[0] == closing))) |->
+        (slot_valid[slot] ? (slot_done[slot] && (slot_timed_out[slot] || slot_out_alloc[slot] == '0)) :
+                            (slot_outstanding[slot] == '0 && slot_out_alloc[slot] == '0 &&
+                             !slot_timed_out[slot])))
+    else
+      $error(
+          "mrc_ledger_stream_checker: slot %0d reopened or unopened with %0d blocks and %0d owed",
+          slot,
+          slot_outstanding[slot],
+          slot_out_alloc[slot]
+      );
+  end
+
+endmodule
+
+bind mrc_ledger_stream mrc_ledger_stream_checker u_mrc_ledger_stream_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .setup_valid     (setup_valid),
+    .flush           (flush),
+    .fe_valid        (fe_valid),
+    .fb_slot_hit     (fb_slot_hit),
+    .fb_alloc        (fb_alloc),
+    .wb_valid        (wb_valid),
+    .current_q       (current_q),
+    .timer_armed_q   (timer_armed_q),
+    .timer_pending_q (timer_pending_q),
+    .alloc_total     (alloc_total_q),
+    .released        (released_q),
+    .slot_valid      (slot_valid),
+    .slot_expired    (slot_expired),
+    .slot_done       (slot_done),
+    .slot_timed_out  (slot_timed_out),
+    .slot_outstanding(slot_outstanding),
+    .slot_out_alloc  (slot_out_alloc)
 );
