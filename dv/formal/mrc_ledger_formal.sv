@@ -1273,7 +1273,8 @@ module mrc_ledger_formal
   // pending timeout belongs to the expired closing slot. Counted feedback
   // hits one slot that has not timed out and that no frame end or timeout
   // takes now. A frame end reopens only a slot that is done and, unless it
-  // timed out, owes nothing, and a slot not yet opened owes nothing.
+  // timed out, owes nothing, and a slot not yet opened owes nothing. An
+  // active stream's last flush has passed the ledger's flush stages.
   always_comb begin
     owed_setup_ok = 1'b1;
     owed_current_ok = 1'b1;
