@@ -1386,8 +1386,10 @@ module mrc_ledger_formal
   // takes of a trace, each with a coefficient fixed by the control, and the
   // allocation properties are equalities of such sums, or say that a sum is
   // zero. A property that holds whenever one take carries an allocation of
-  // any value holds for every mix of allocations. The token invariants keep
-  // the allocation in one place, which spares the solver the sums.
+  // any value, and when none does from any start of the record table and
+  // pool rows, holds for every mix of allocations. The token invariants keep
+  // the allocation in one place, which spares the solver the sums. They hold
+  // only under ONE_ALLOC, so no task without it may assume them.
   logic alloc_take;
   logic alloc_spent_q;
   logic [PORT_W-1:0] alloc_port_q;
