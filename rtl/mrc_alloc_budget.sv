@@ -238,6 +238,7 @@ module mrc_alloc_budget
   logic [RATIO_DIV_W-1:0] ratio_product_q;
   logic [RATIO_DEN_W-1:0] ratio_den_q;
   logic [RATIO_MAG_W-1:0] ratio_remaining;
+  logic [RATIO_MAG_W-1:0] ratio_remaining_q;
   logic uniform_start;
   logic uniform_busy;
   logic [UNIFORM_DIV_W-1:0] uniform_quotient;
@@ -293,7 +294,11 @@ module mrc_alloc_budget
     if (state_q == BUDGET_SELECT) begin
       sens_diff_q <= DIFF_W'(sens) - DIFF_W'($signed(level_sens_avg));
     end
+    // The level's budget is registered ahead of the multiply, so the level
+    // select no longer precedes the partial products. No write reaches the
+    // level budgets between the select and the multiply.
     if (state_q == BUDGET_RATIO_CLAMP) begin
+      ratio_remaining_q <= ratio_remaining;
       if (sens_diff_q > DIFF_W'(2047)) begin
         ratio_log_q <= RATIO_LOG_W'(2047);
       end else if (sens_diff_q < -DIFF_W'(2048)) begin
@@ -309,7 +314,7 @@ module mrc_alloc_budget
     if (state_q == BUDGET_RATIO_MUL) begin
       for (int chunk = 0; chunk < 3; chunk++) begin
         ratio_partial_q[chunk] <= (CHUNK_W + EXP_W)'(
-            (ratio_remaining >> (CHUNK_W * chunk)) & RATIO_MAG_W'({CHUNK_W{1'b1}})) *
+            (ratio_remaining_q >> (CHUNK_W * chunk)) & RATIO_MAG_W'({CHUNK_W{1'b1}})) *
             (CHUNK_W + EXP_W)'(exp_q);
       end
       ratio_weight_q <= RATIO_DEN_W'(exp_q) << exp_shift_q;
