@@ -290,6 +290,14 @@ module mrc_fit_engine
   end
 
   // LINEAR STEP
+  // The products of the entry count are taken in two halves and joined in
+  // the sum state, because a whole product missed the clock behind the
+  // count's fanout.
+  localparam int unsigned COUNT_SPLIT = 24;
+  logic [COUNT_SPLIT+4:0] n_zz_low_q;
+  logic [SZZ_W-COUNT_SPLIT+4:0] n_zz_high_q;
+  logic [COUNT_SPLIT+4:0] n_zs_low_q;
+  logic [SZS_W-COUNT_SPLIT+4:0] n_zs_high_q;
   logic [DET_W-1:0] n_zz_q;
   logic [NUM_W-1:0] n_zs_q;
   logic [2*SZ_W-1:0] sz_outer_q;
@@ -353,8 +361,10 @@ module mrc_fit_engine
 
   always_ff @(posedge clk) begin
     if (state_q == ENG_LIN_MULTIPLY) begin
-      n_zz_q <= DET_W'(count_q * sum_zz_q);
-      n_zs_q <= NUM_W'(count_q * sum_zs_q);
+      n_zz_low_q <= (COUNT_SPLIT + 5)'(count_q * sum_zz_q[COUNT_SPLIT-1:0]);
+      n_zz_high_q <= (SZZ_W - COUNT_SPLIT + 5)'(count_q * sum_zz_q[SZZ_W-1:COUNT_SPLIT]);
+      n_zs_low_q <= (COUNT_SPLIT + 5)'(count_q * sum_zs_q[COUNT_SPLIT-1:0]);
+      n_zs_high_q <= (SZS_W - COUNT_SPLIT + 5)'(count_q * sum_zs_q[SZS_W-1:COUNT_SPLIT]);
       sz_outer_q <= {
         SZ_W'(sum_z_q[SZ_W-1:12] * sum_z_q[SZ_W-1:12]), SZ_W'(sum_z_q[11:0] * sum_z_q[11:0])
       };
@@ -365,6 +375,8 @@ module mrc_fit_engine
       szs_partial_q[3] <= NUM_W'(sum_z_q[11:0] * sum_s_q[13:0]);
     end
     if (state_q == ENG_LIN_SUM) begin
+      n_zz_q <= (DET_W'(n_zz_high_q) << COUNT_SPLIT) + DET_W'(n_zz_low_q);
+      n_zs_q <= (NUM_W'(n_zs_high_q) << COUNT_SPLIT) + NUM_W'(n_zs_low_q);
       sz_square_q <= sz_outer_q + (sz_cross_q << 13);
       sz_ss_q <= (szs_partial_q[0] << 26) + (szs_partial_q[1] << 12) + (szs_partial_q[2] << 14) +
                  szs_partial_q[3];
