@@ -365,8 +365,9 @@ A start writes word 2 with no commit.
 Loop limits
 -----------
 
-The four fields of ``LOOP_CTRL`` reach ``mrc_fit`` and ``mrc_alloc`` in
-``mrc_gcfg_t`` and are used as they stand while a job runs.
+The four fields of ``LOOP_CTRL`` reach ``mrc_alloc`` in ``mrc_gcfg_t``, and
+``fit_spread`` and ``xi2_share`` reach ``mrc_fit`` on ports of their own. They
+are used as they stand while a job runs.
 
 The fit engine adds the near-singular rule and the xi2 bound to its linear
 step:
@@ -382,6 +383,9 @@ step:
   ratio pair X / SZ and SZ / X from the shared ratio unit.
 * A first step that holds xi2 skips the sigma pass. Sigma is clamped to
   1024 to 16384 as it is loaded for the last pass, in every case.
+* The products n * SZZ and n * SZS are taken in two halves of the sums in the
+  multiply state and joined in the sum state, which the step has anyway,
+  because the entry count fans out to every column of a whole product.
 
 Budget word 3 holds ``Tmid`` of the five levels and ``qprev`` and
 ``qvalid`` of the six step slots (197 bits). ``mrc_alloc`` reads it between
@@ -390,7 +394,9 @@ writes it after word 1. The HGOP split writes ``Tmid`` with each level's
 share. N_l is a power of two, so the divide is a shift of the share's
 magnitude.
 
-``mrc_alloc_budget`` forms ``e = (M * b) >> 4`` while it waits for the
+``mrc_alloc_budget`` registers the level's budget R in the clamp state of
+the sensitivity share, ahead of its multiply, so the level select does not
+precede the partial products. It forms ``e = (M * b) >> 4`` while it waits for the
 sensitivity and the bounds M - e and M + e one cycle later, and clamps the
 target in one more state before the spend. A record with no budget left
 (Tr = 0) spends one extra cycle to wait for the bounds.
