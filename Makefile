@@ -76,7 +76,7 @@ help:
 	@echo "make gates           the netlist of make synth in the simulator: smoke and"
 	@echo "                     full_load, and a reset from an unknown state"
 	@echo "make mutants         every fault of dv/mutants/mutants.tsv on a copy of the RTL"
-	@echo "make formal          bounded proofs of the arbiter and ledger at two ports and"
+	@echo "make formal          induction proofs of the arbiter and ledger at two ports and"
 	@echo "                     four streams (dv/formal/README.rst)"
 	@echo "make times           record the CPU time of each test, mutant and proof run under"
 	@echo "                     $(BUILD_DIR)/ in dv/times.tsv, which sets the order they start in"

@@ -601,10 +601,12 @@ run in ``make test``.
   takes driven. So are the entry's life, the stale flags of a flushed stream
   and the rule that no feedback of a flushed generation counts, and, at one
   stream, the slot counts.
-* The per-stream balance of in-flight allocations is checked to a bounded
-  depth only, with two streams to depth 16 and one to depth 17, with the ages
-  off and under two assumptions on entry lifetime (see the README's known
-  issues).
+* The per-stream balance of in-flight allocations is proved by induction at
+  two ports, four streams and two entries per port with the entry ages
+  driven, on a chain of slot and member invariants. The allocation sums are
+  proved with at most one nonzero allocation in a trace, which covers every
+  trace because no control path of the ledger reads an allocation, a fact
+  read in the RTL and not proved (``dv/formal/README.rst``).
 
 Coverage
 --------
@@ -917,11 +919,9 @@ sources, half in control lines, and every unit holds a share of rows in
 proportion to its lines of logic. A row is killed when its test fails by a
 checker, a model compare or the testbench's cycle watchdog. A surviving row
 needs a new test or a proof that the fault changes no output of its unit,
-and at most two rows may be waived. A row that has neither after two
-attempts is listed as known open, reported on every run without failing it,
-and named in the README's known issues. ``dv/mutants/README.rst`` gives the draw,
-the kill rule, each proof with what it rests on, the waivers, the open rows
-and the last run.
+and at most two rows may be waived. Any other survivor fails the run.
+``dv/mutants/README.rst`` gives the draw, the kill rule, each proof with what
+it rests on, the waivers and the last run.
 
 The mutants added these checks to the test plan:
 
