@@ -12,8 +12,11 @@ SIM_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE) --stop-after-errors 20
 # and loaded with -sv_lib, so the simulator writes nothing outside build/.
 SIM_DPI_DIR := $(BUILD_DIR)/sim/dpi
 
-# $(call sim_dpi,TOP,C_SOURCES) builds the library, and sim_load names it to Poppy
-sim_dpi = mkdir -p $(SIM_DPI_DIR) && gcc $(MODEL_CFLAGS) -shared -o $(SIM_DPI_DIR)/$(1).so $(2) -lm
+# $(call sim_dpi,TOP,C_SOURCES) builds the library, and sim_load names it to Poppy.
+# A library newer than its sources is kept, because the mutant runner builds once
+# per test in one copy, and a rebuild would rewrite the file under a running test.
+sim_dpi = mkdir -p $(SIM_DPI_DIR) && { $(foreach source,$(2),[ $(SIM_DPI_DIR)/$(1).so -nt $(source) ] &&) \
+  true || gcc $(MODEL_CFLAGS) -shared -o $(SIM_DPI_DIR)/$(1).so $(2) -lm; }
 sim_load = $(if $(strip $(2)),-sv_lib $(SIM_DPI_DIR)/$(1))
 
 # $(call sim_build,FILE_LIST,TOP,C_SOURCES)
