@@ -444,8 +444,7 @@ faults found, and the ambiguities whose two readings gave different numbers.
      - medium
      - forced and initial-rule records leave ``qprev`` and ``qvalid``
      - model self-test (a forced record, an initial-rule record, and a
-       stream of G = 4 with both), ``loop_limits`` (a known issue until the
-       RTL has the rule)
+       stream of G = 4 with both), ``loop_limits``
    * - I and P frames shared level 0's step reference, so an I frame whose
        target is several times a P frame's lost up to half its target in
        every intra period
