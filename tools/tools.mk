@@ -44,10 +44,12 @@ synth_run = gatesyn tools/synth.tcl top=$(2) files=$(1) out=$(3) sdc=$(SDC) \
 # step only copies it.
 ROUTER := $(shell command -v laypnr)
 
-# $(call layout_run,CONFIG,UNIT,NETLIST,WORK_DIR)
+# $(call layout_run,CONFIG,TOP,NETLIST,WORK_DIR,UNIT) names the flow's folders
+# after UNIT, so one module can be laid out at two sets of parameters.
 layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) SYNTH_NETLIST_FILES=$(abspath $(3)) \
-  WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(NUM_CORES) finish
+  DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(5),$(2)) \
+  SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER) \
+  NUM_CORES=$(NUM_CORES) finish
 
 # EQUIVALENCE
 # $(call equiv_run,UNIT,PARAMETERS,NETLIST,STAGES,DIR) proves the netlist equal
