@@ -217,15 +217,23 @@ synth:
 # syn/config.mk and syn/constraints.sdc, two of them at a reduced size and
 # mrc_fit as its parts. Every unit is synthesized, laid out and proved equal to
 # its RTL, and syn/check_layout.py then reads the reports of all of them.
+# PNR_TOP_<unit> names the module of a unit that is not named after it.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/config.mk
 PNR_UNITS := mrc_blk mrc_ctx mrc_ledger mrc_regs mrc_arb mrc_alloc mrc_fit_queue \
-  mrc_fit_average mrc_fit_terms mrc_fit_zpass mrc_fit_sigma_pass mrc_fit_predict mrc_fit_ratio \
-  mrc_fit_log
+  mrc_fit_average mrc_fit_terms mrc_fit_buffer mrc_fit_zpass mrc_fit_sigma_pass mrc_fit_predict \
+  mrc_fit_predict_mad mrc_fit_ratio mrc_fit_log mrc_fit_divide
 PNR_PARAMS_mrc_arb := NUM_STREAMS=16
 PNR_PARAMS_mrc_ledger := NUM_PORTS=1 NUM_STREAMS=4
+PNR_TOP_mrc_fit_predict_mad := mrc_fit_predict
+PNR_PARAMS_mrc_fit_predict_mad := X_W=16
+PNR_TOP_mrc_fit_divide := mrc_div_iter
+PNR_PARAMS_mrc_fit_divide := DIVIDEND_W=30 DIVISOR_W=5
 NUM_CORES ?= 4
 pnr_targets := $(addprefix pnr-,$(PNR_UNITS))
+pnr_unit_top = $(or $(PNR_TOP_$*),$*)
+pnr_unit_netlist = $(PNR_DIR)/$*/synth/$(pnr_unit_top).v
+pnr_routed_netlist = $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v
 
 .PHONY: pnr $(pnr_targets) pnr-check
 
@@ -238,14 +246,17 @@ pnr:
 $(pnr_targets): pnr-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*/synth
-	$(call synth_run,$(RTL_LIST),$*,$(PNR_DIR)/$*/synth) stages=$(PNR_DIR)/$*/synth/stages \
-	  slack_fails=0 $(foreach parameter,$(PNR_PARAMS_$*),'parameter=$(parameter)') \
+	date +%s > $(PNR_DIR)/$*/start.time
+	$(call synth_run,$(RTL_LIST),$(pnr_unit_top),$(PNR_DIR)/$*/synth) \
+	  stages=$(PNR_DIR)/$*/synth/stages slack_fails=0 \
+	  $(foreach parameter,$(PNR_PARAMS_$*),'parameter=$(parameter)') \
 	  > $(PNR_DIR)/$*/synth/synth.log 2>&1
-	$(call layout_run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*/flow) \
+	$(call layout_run,$(PNR_CONFIG),$(pnr_unit_top),$(pnr_unit_netlist),$(PNR_DIR)/$*/flow,$*) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1
-	$(call equiv_run,$*,$(PNR_PARAMS_$*),$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,\
+	$(call equiv_run,$(pnr_unit_top),$(PNR_PARAMS_$*),$(pnr_routed_netlist),\
 	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) > $(PNR_DIR)/$*/equiv.log 2>&1; \
-	  status=$$?; echo $$status > $(PNR_DIR)/$*/equiv.status; exit $$status
+	  status=$$?; echo $$status > $(PNR_DIR)/$*/equiv.status; \
+	  date +%s > $(PNR_DIR)/$*/end.time; exit $$status
 
 pnr-check:
 	python3 syn/check_layout.py --flow-dir $(PNR_DIR) $(PNR_UNITS)

@@ -23,6 +23,18 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# REGISTER-FILE MACROS
+# fakeregfile_128x64 has all of its 200-odd signal pins on one 33.6 um edge. The
+# macro placer set such macros side by side with 2.4 um from the pin edge of
+# one to the back of the next, and the router left hundreds of violations in
+# those channels. These units stack them in columns with the pins facing the
+# cells instead (macro_place.tcl), and cut the rows 6 um back from every macro
+# edge so the pins can fan out before they reach the cells.
+ifneq ($(filter $(DESIGN_NAME),mrc_ledger mrc_fit_queue mrc_fit_buffer),)
+export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/macro_place.tcl
+export MACRO_ROWS_HALO_X = 6
+endif
+
 # RESET TIMING
 export PRE_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/signoff_report.tcl

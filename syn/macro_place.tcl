@@ -1,0 +1,77 @@
+# Register-file macros have every signal pin on one long edge. They are
+# stacked edge to edge in a column against the right side of the core with
+# that edge facing the cells, so no pin edge ever faces another macro. A unit
+# with more macros than one column holds gets a second column, mirrored, on
+# the left side. The channel in front of the pins is the row halo of the
+# config (MACRO_ROWS_HALO_X).
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_left [$core xMin]
+set core_right [$core xMax]
+set core_bottom [$core yMin]
+set core_top [$core yMax]
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros $inst
+  }
+}
+set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $macros]
+
+# COLUMNS
+set columns {}
+set column {}
+set column_height 0
+foreach inst $macros {
+  set height [[$inst getMaster] getHeight]
+  if {$column_height + $height > $core_top - $core_bottom} {
+    if {[llength $column] == 0} {
+      error "macro_place.tcl: [$inst getName] is taller than the core"
+    }
+    lappend columns $column
+    set column {}
+    set column_height 0
+  }
+  lappend column $inst
+  incr column_height $height
+}
+if {[llength $column] > 0} {
+  lappend columns $column
+}
+if {[llength $columns] > 2} {
+  error "macro_place.tcl: [llength $macros] macros need [llength $columns] columns, and the core has room for two"
+}
+
+# PLACEMENT
+# Rows are 0.27 um high, so each column starts on a row boundary.
+set row_height [expr {round(0.27 * $dbu)}]
+foreach column $columns side {right left} {
+  if {$column eq ""} {
+    continue
+  }
+  set column_height 0
+  foreach inst $column {
+    incr column_height [[$inst getMaster] getHeight]
+  }
+  set y [expr {$core_bottom + ($core_top - $core_bottom - $column_height) / 2}]
+  set y [expr {$core_bottom + (($y - $core_bottom) / $row_height) * $row_height}]
+  foreach inst $column {
+    set master [$inst getMaster]
+    if {$side eq "right"} {
+      set x [expr {$core_right - [$master getWidth]}]
+      set orientation R0
+    } else {
+      set x $core_left
+      set orientation MY
+    }
+    place_macro -macro_name [$inst getName] -location [list [expr {double($x) / $dbu}] \
+      [expr {double($y) / $dbu}]] -orientation $orientation
+    $inst setPlacementStatus LOCKED
+    set box [$inst getBBox]
+    puts [format "macro_place.tcl: %s %s at %.3f %.3f" [$inst getName] $orientation \
+      [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}]]
+    incr y [$master getHeight]
+  }
+}
