@@ -224,7 +224,7 @@ PNR_UNITS := mrc_blk mrc_ctx mrc_ledger mrc_regs mrc_arb mrc_alloc mrc_fit_queue
   mrc_fit_average mrc_fit_terms mrc_fit_buffer mrc_fit_zpass mrc_fit_sigma_pass mrc_fit_predict \
   mrc_fit_predict_mad mrc_fit_ratio mrc_fit_log mrc_fit_divide
 PNR_PARAMS_mrc_arb := NUM_STREAMS=16
-PNR_PARAMS_mrc_ledger := NUM_PORTS=1 NUM_STREAMS=4
+PNR_PARAMS_mrc_ledger := NUM_PORTS=1 NUM_STREAMS=4 LEDGER_DEPTH=256
 PNR_TOP_mrc_fit_predict_mad := mrc_fit_predict
 PNR_PARAMS_mrc_fit_predict_mad := X_W=16
 PNR_TOP_mrc_fit_divide := mrc_div_iter

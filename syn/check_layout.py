@@ -7,6 +7,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SIGNOFF_LINE = re.compile(r"^(setup_slack|hold_slack) (\w+) (-?\d+(?:\.\d+)?)$|^unrouted_nets (\d+)$")
+SUMMARY_LINE = re.compile(r"^\S+: worst setup slack -?\d+(?:\.\d+)? ps, (\d+) cells, area \d+(?:\.\d+)?$")
 
 
 class ReportError(Exception):
@@ -46,6 +47,26 @@ def read_signoff(path):
     return figures
 
 
+def read_synth_cells(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    lines = path.read_text().splitlines()
+    match = SUMMARY_LINE.match(lines[0].strip()) if len(lines) == 1 else None
+    if not match:
+        raise ReportError(f"{path}: unparsed summary {path.read_text()!r}")
+    return int(match.group(1))
+
+
+def wall_minutes(base):
+    # Informational only: a unit whose run stopped early has no end time.
+    try:
+        start = int((base / "start.time").read_text())
+        end = int((base / "end.time").read_text())
+    except (OSError, ValueError):
+        return "-"
+    return f"{(end - start) / 60:.1f}"
+
+
 def read_drc(path, drc_errors):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
@@ -78,6 +99,7 @@ def check_unit(flow_dir, unit):
     macros = int(metric(final, final_path, "finish__design__instance__count__macros"))
 
     figures = read_signoff(reports / "6_signoff.rpt")
+    synth_cells = read_synth_cells(base / "synth" / "summary.txt")
 
     status_path = base / "equiv.status"
     if not status_path.is_file():
@@ -98,10 +120,11 @@ def check_unit(flow_dir, unit):
     if not equivalent:
         failures.append("not proved equal")
 
-    row = [unit, str(cells), str(macros)]
+    row = [unit, str(synth_cells), str(cells), str(macros)]
     for corner in CORNERS:
         row += [f"{figures[('setup_slack', corner)]:.1f}", f"{figures[('hold_slack', corner)]:.1f}"]
-    row += [str(drc_errors), str(figures["unrouted"]), "pass" if equivalent else "FAIL"]
+    row += [str(drc_errors), str(figures["unrouted"]), "pass" if equivalent else "FAIL",
+            wall_minutes(base)]
     return row, failures
 
 
@@ -111,15 +134,15 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ["unit", "cells", "macros", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
-              "unrouted", "equivalence"]
+    header = ["unit", "synth cells", "cells", "macros", "setup WC", "hold WC", "setup BC",
+              "hold BC", "DRC", "unrouted", "equivalence", "minutes"]
     rows = [header]
     failed = []
     for unit in args.units:
         try:
             row, failures = check_unit(args.flow_dir, unit)
         except (ReportError, ValueError) as error:
-            rows.append([unit] + ["-"] * (len(header) - 2) + ["ERROR"])
+            rows.append([unit] + ["-"] * (len(header) - 3) + ["ERROR", "-"])
             failed.append(f"{unit}: {error}")
             drc_errors = route_drc(args.flow_dir, unit)
             if drc_errors:
@@ -131,7 +154,8 @@ def main():
     widths = [max(len(row[column]) for row in rows) for column in range(len(header))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)))
-    print("Slack in ps, setup and hold at the slow (WC) and fast (BC) corners.")
+    print("Slack in ps, setup and hold at the slow (WC) and fast (BC) corners. Cells after")
+    print("synthesis and after routing (taps and fill included), and wall minutes of each unit.")
     for failure in failed:
         print(f"FAIL {failure}")
     print("PASS" if not failed else f"FAIL: {len(failed)} problems")
