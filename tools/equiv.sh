@@ -5,6 +5,7 @@ set -euo pipefail
 unit=$1 netlist=$2 stages=$3 dir=$4 file_list=$5 wall=$6
 libs=($7)
 parameters=($8)
+blackboxes=(${9:-})
 
 rm -rf "$dir"
 mkdir -p "$dir/in"
@@ -14,6 +15,9 @@ cp -r "$stages" "$dir/in/stages"
 ref_options=()
 for lib in "${libs[@]}"; do ref_options+=(--lib "$lib"); done
 for parameter in "${parameters[@]}"; do ref_options+=(-G "$parameter"); done
+# The same names as synth.tcl gives a black box, one for each set of parameters.
+for blackbox in "${blackboxes[@]}"; do ref_options+=(--blackbox "$blackbox"); done
+if [ ${#blackboxes[@]} -gt 0 ]; then ref_options+=(--boxes-by-parameters); fi
 gatesyn ref --top "$unit" "${ref_options[@]}" --findings "$dir/in/findings.txt" \
   -o "$dir/in/ref.v" -f "$file_list"
 

@@ -1,10 +1,11 @@
 # ARGUMENTS
-# Words are key=value. lib, dont_use and parameter may repeat, and stages is
-# optional.
+# Words are key=value. lib, dont_use, parameter and blackbox may repeat, and
+# stages is optional.
 set option [dict create full 1 threads 1 slack_fails 1]
 set libs {}
 set dont_use {}
 set parameters {}
+set blackboxes {}
 foreach word $argv {
   set key [string range $word 0 [expr {[string first = $word] - 1}]]
   set value [string range $word [expr {[string first = $word] + 1}] end]
@@ -12,6 +13,7 @@ foreach word $argv {
     lib { lappend libs $value }
     dont_use { lappend dont_use $value }
     parameter { lappend parameters $value }
+    blackbox { lappend blackboxes $value }
     default { dict set option $key $value }
   }
 }
@@ -58,6 +60,14 @@ set_thread_count [dict get $option threads]
 set read_options [list -top $top]
 foreach parameter $parameters {
   lappend read_options -parameter $parameter
+}
+# A module laid out as a block of its own stays an instance. Each set of its
+# parameters gets a name of its own, so that each can have its own views.
+foreach blackbox $blackboxes {
+  lappend read_options -blackbox $blackbox
+}
+if {[llength $blackboxes] > 0} {
+  lappend read_options -boxes_by_parameters
 }
 set_design_rules -same_polarity
 read_rtl {*}$read_options {*}$sources

@@ -44,20 +44,24 @@ synth_run = gatesyn tools/synth.tcl top=$(2) files=$(1) out=$(3) sdc=$(SDC) \
 # step only copies it.
 ROUTER := $(shell command -v laypnr)
 
-# $(call layout_run,CONFIG,TOP,NETLIST,WORK_DIR,UNIT) names the flow's folders
-# after UNIT, so one module can be laid out at two sets of parameters.
+# $(call layout_run,CONFIG,TOP,NETLIST,WORK_DIR,UNIT,TARGETS) names the flow's
+# folders after UNIT, so one module can be laid out at two sets of parameters.
+# TARGETS adds flow targets after finish, such as generate_abstract for a unit
+# that another layout holds as a block; one make call runs them all, because a
+# second call would redo every stage.
 layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(5),$(2)) \
   SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER) \
-  NUM_CORES=$(NUM_CORES) finish
+  NUM_CORES=$(NUM_CORES) finish $(6)
 
 # EQUIVALENCE
-# $(call equiv_run,UNIT,PARAMETERS,NETLIST,STAGES,DIR) proves the netlist equal
-# to the RTL of rtl/mrc.f at those parameters.
+# $(call equiv_run,UNIT,PARAMETERS,NETLIST,STAGES,DIR,BLACKBOXES) proves the
+# netlist equal to the RTL of rtl/mrc.f at those parameters, with the modules
+# BLACKBOXES compared at their pins.
 EQUIV_WALL ?= 3600
 
 equiv_run = tools/equiv.sh $(1) $(3) $(4) $(5) $(RTL_LIST) $(EQUIV_WALL) \
-  "$(SLOW_LIBS) $(MACRO_LIBS)" "$(2)"
+  "$(SLOW_LIBS) $(MACRO_LIBS)" "$(2)" "$(6)"
 
 # GATE-LEVEL SIMULATION
 # The kit's cell models without their specify blocks, so the netlist runs
