@@ -218,22 +218,35 @@ synth:
 # mrc_fit as its parts. Every unit is synthesized, laid out and proved equal to
 # its RTL, and syn/check_layout.py then reads the reports of all of them.
 # PNR_TOP_<unit> names the module of a unit that is not named after it.
+# PNR_BLACKBOXES_<unit> are modules that the unit holds as blocks, and
+# PNR_BLOCKS_<unit> gives the unit laid out for each of their instances
+# (instance=unit). Such units add the flow's abstract views to their own run.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/config.mk
 PNR_UNITS := mrc_blk mrc_ctx mrc_ledger mrc_regs mrc_arb mrc_alloc mrc_fit_queue \
   mrc_fit_average mrc_fit_terms mrc_fit_buffer mrc_fit_zpass mrc_fit_sigma_pass mrc_fit_predict \
-  mrc_fit_predict_mad mrc_fit_ratio mrc_fit_log mrc_fit_divide
+  mrc_fit_predict_mad mrc_fit_ratio mrc_fit_log mrc_fit_divide mrc_fit_engine mrc_fit
 PNR_PARAMS_mrc_arb := NUM_STREAMS=16
 PNR_PARAMS_mrc_ledger := NUM_PORTS=1 NUM_STREAMS=4 LEDGER_DEPTH=256
 PNR_TOP_mrc_fit_predict_mad := mrc_fit_predict
 PNR_PARAMS_mrc_fit_predict_mad := X_W=16
 PNR_TOP_mrc_fit_divide := mrc_div_iter
 PNR_PARAMS_mrc_fit_divide := DIVIDEND_W=30 DIVISOR_W=5
+PNR_BLACKBOXES_mrc_fit_engine := mrc_fit_predict
+PNR_BLOCKS_mrc_fit_engine := u_mad_predict=mrc_fit_predict_mad u_vod_predict=mrc_fit_predict
+PNR_BLACKBOXES_mrc_fit := mrc_fit_engine
+PNR_BLOCKS_mrc_fit := u_engine=mrc_fit_engine
+PNR_FLOW_TARGETS_mrc_fit_predict := generate_abstract
+PNR_FLOW_TARGETS_mrc_fit_predict_mad := generate_abstract
+PNR_FLOW_TARGETS_mrc_fit_engine := generate_abstract
 NUM_CORES ?= 4
 pnr_targets := $(addprefix pnr-,$(PNR_UNITS))
 pnr_unit_top = $(or $(PNR_TOP_$*),$*)
 pnr_unit_netlist = $(PNR_DIR)/$*/synth/$(pnr_unit_top).v
 pnr_routed_netlist = $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v
+pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+pnr_block_unit = $(word 2,$(subst =, ,$(1)))
+pnr_block_view = $(word 1,$(subst =, ,$(1)))=$(call pnr_results,$(call pnr_block_unit,$(1)))
 
 .PHONY: pnr $(pnr_targets) pnr-check
 
@@ -243,6 +256,9 @@ pnr:
 	$(MAKE) --no-print-directory pnr-check || status=$$?; \
 	exit $$status
 
+$(foreach unit,$(PNR_UNITS),$(eval pnr-$(unit): \
+  $(foreach block,$(PNR_BLOCKS_$(unit)),pnr-$(call pnr_block_unit,$(block)))))
+
 $(pnr_targets): pnr-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*/synth
@@ -250,11 +266,15 @@ $(pnr_targets): pnr-%:
 	$(call synth_run,$(RTL_LIST),$(pnr_unit_top),$(PNR_DIR)/$*/synth) \
 	  stages=$(PNR_DIR)/$*/synth/stages slack_fails=0 \
 	  $(foreach parameter,$(PNR_PARAMS_$*),'parameter=$(parameter)') \
-	  > $(PNR_DIR)/$*/synth/synth.log 2>&1
-	$(call layout_run,$(PNR_CONFIG),$(pnr_unit_top),$(pnr_unit_netlist),$(PNR_DIR)/$*/flow,$*) \
-	  > $(PNR_DIR)/$*/flow.log 2>&1
+	  $(foreach box,$(PNR_BLACKBOXES_$*),'blackbox=$(box)') > $(PNR_DIR)/$*/synth/synth.log 2>&1
+	$(if $(PNR_BLOCKS_$*),python3 syn/block_views.py --netlist $(pnr_unit_netlist) \
+	  --module $(PNR_BLACKBOXES_$*) --out $(PNR_DIR)/$*/blocks \
+	  $(foreach block,$(PNR_BLOCKS_$*),$(call pnr_block_view,$(block))))
+	$(call layout_run,$(PNR_CONFIG),$(pnr_unit_top),$(pnr_unit_netlist),$(PNR_DIR)/$*/flow,$*,\
+	  $(PNR_FLOW_TARGETS_$*)) > $(PNR_DIR)/$*/flow.log 2>&1
 	$(call equiv_run,$(pnr_unit_top),$(PNR_PARAMS_$*),$(pnr_routed_netlist),\
-	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) > $(PNR_DIR)/$*/equiv.log 2>&1; \
+	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv,$(PNR_BLACKBOXES_$*)) \
+	  > $(PNR_DIR)/$*/equiv.log 2>&1; \
 	  status=$$?; echo $$status > $(PNR_DIR)/$*/equiv.status; \
 	  date +%s > $(PNR_DIR)/$*/end.time; exit $$status
 

@@ -155,7 +155,7 @@ def main():
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)))
     print("Slack in ps, setup and hold at the slow (WC) and fast (BC) corners. Cells after")
-    print("synthesis and after routing (taps and fill included), and wall minutes of each unit.")
+    print("synthesis and after routing (tap cells counted, fill and decap cells not), and wall minutes.")
     for failure in failed:
         print(f"FAIL {failure}")
     print("PASS" if not failed else f"FAIL: {len(failed)} problems")

@@ -30,7 +30,7 @@ export MACRO_PLACE_HALO = 2 2
 # those channels. These units stack them in columns with the pins facing the
 # cells instead (macro_place.tcl), and cut the rows 6 um back from every macro
 # edge so the pins can fan out before they reach the cells.
-ifneq ($(filter $(DESIGN_NAME),mrc_ledger mrc_fit_queue mrc_fit_buffer),)
+ifneq ($(filter $(DESIGN_NAME),mrc_ledger mrc_fit_queue mrc_fit_buffer mrc_fit_engine mrc_fit),)
 export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/macro_place.tcl
 export MACRO_ROWS_HALO_X = 6
 endif
@@ -38,3 +38,30 @@ endif
 # RESET TIMING
 export PRE_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/signoff_report.tcl
+
+# BLOCKS
+# mrc_fit_engine holds its two predictors as blocks, and mrc_fit holds the
+# engine, each from the abstract views of the block's own layout, which the
+# Makefile copies beside the unit's flow folder. A block takes its supply pins
+# on one layer and routes no higher, so the unit that holds it can reach those
+# pins with straps on the layer above (pdn_blocks.tcl): the predictors take
+# the platform's grid for blocks, with pins on M5, and the engine routes up
+# to M6. The GDS of the blocks stays in their own flow folders.
+ifeq ($(DESIGN_NAME),mrc_fit_predict)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+ifneq ($(filter $(DESIGN_NAME),mrc_fit_engine mrc_fit),)
+BLOCK_VIEWS = $(abspath $(WORK_HOME)/../blocks)
+export ADDITIONAL_LEFS += $(wildcard $(BLOCK_VIEWS)/*.lef)
+export WC_LIB_FILES += $(wildcard $(BLOCK_VIEWS)/*_WC.lib)
+export BC_LIB_FILES += $(wildcard $(BLOCK_VIEWS)/*_BC.lib)
+export PDN_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/pdn_blocks.tcl
+export GDS_ALLOW_EMPTY = fake.*|mrc_fit_predict__.*|mrc_fit_engine__.*
+endif
+ifeq ($(DESIGN_NAME),mrc_fit_engine)
+export MAX_ROUTING_LAYER = M6
+endif
+ifeq ($(DESIGN_NAME),mrc_fit)
+export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/hold_repair.tcl
+endif

@@ -12,9 +12,11 @@ set core_right [$core xMax]
 set core_bottom [$core yMin]
 set core_top [$core yMax]
 
+# Other macros, such as laid-out units held as blocks, are left to the macro
+# placer, which keeps clear of these columns.
 set macros {}
 foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
+  if {[string match fakeregfile_* [[$inst getMaster] getName]]} {
     lappend macros $inst
   }
 }
