@@ -35,9 +35,12 @@ def read_signoff(path):
         if not match:
             raise ReportError(f"{path}:{number}: unparsed line {line!r}")
         if match.group(4) is not None:
-            figures["unrouted"] = int(match.group(4))
+            key, value = "unrouted", int(match.group(4))
         else:
-            figures[(match.group(1), match.group(2))] = float(match.group(3))
+            key, value = (match.group(1), match.group(2)), float(match.group(3))
+        if key in figures:
+            raise ReportError(f"{path}:{number}: repeated figure {line!r}")
+        figures[key] = value
     for corner in CORNERS:
         for kind in ("setup_slack", "hold_slack"):
             if (kind, corner) not in figures:
@@ -155,7 +158,8 @@ def main():
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)))
     print("Slack in ps, setup and hold at the slow (WC) and fast (BC) corners. Cells after")
-    print("synthesis and after routing (tap cells counted, fill and decap cells not), and wall minutes.")
+    print("synthesis and after routing (tap cells counted, fill and decap cells not), and")
+    print("wall minutes of each unit.")
     for failure in failed:
         print(f"FAIL {failure}")
     print("PASS" if not failed else f"FAIL: {len(failed)} problems")
