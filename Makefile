@@ -214,9 +214,10 @@ synth:
 
 # LAYOUT
 # The design is past the size of one layout, so each unit is laid out alone from
-# syn/config.mk and syn/constraints.sdc, two of them at a reduced size and
-# mrc_fit as its parts. Every unit is synthesized, laid out and proved equal to
-# its RTL, and syn/check_layout.py then reads the reports of all of them.
+# syn/config.mk and syn/constraints.sdc, two of them at a reduced size, and
+# mrc_fit and its engine hold laid-out units as blocks. Every unit is
+# synthesized, laid out and proved equal to its RTL, and syn/check_layout.py
+# then reads the reports of all of them (doc/layout.rst).
 # PNR_TOP_<unit> names the module of a unit that is not named after it.
 # PNR_BLACKBOXES_<unit> are modules that the unit holds as blocks, and
 # PNR_BLOCKS_<unit> gives the unit laid out for each of their instances

@@ -62,6 +62,9 @@ endif
 ifeq ($(DESIGN_NAME),mrc_fit_engine)
 export MAX_ROUTING_LAYER = M6
 endif
+# The clock tree of mrc_fit matches the deep tree inside the engine, and its
+# input paths need more hold buffers than the flow's repair allows
+# (hold_repair.tcl).
 ifeq ($(DESIGN_NAME),mrc_fit)
 export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/hold_repair.tcl
 endif
