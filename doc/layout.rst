@@ -1,0 +1,358 @@
+Layout
+======
+
+The whole design synthesizes to about 477,000 cells (``make synth``), far
+past the 40,000 cells that one layout may hold, so ``make pnr`` lays it out
+as units. Each unit is synthesized from ``rtl/mrc.f``, placed and routed by
+the stock OpenROAD-flow-scripts flow on ASAP7 at 384 MHz (2,604 ps) with
+``syn/config.mk`` and ``syn/constraints.sdc``, and its routed netlist is
+proved equal to its RTL at the same parameters. ``syn/check_layout.py`` then
+reads the reports of every unit and prints the table below. ``make pnr-UNIT``
+runs one unit, and ``tools/README.rst`` says which tool runs each step.
+
+A unit passes when every net is routed, the router leaves no violation, no
+setup or hold slack is negative at the slow (WC) or fast (BC) corner, and the
+equivalence proof passes. ``check_layout.py`` fails a unit whose report,
+figure or proof status is missing, or that holds a line it cannot parse.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module and size
+     - what it holds
+   * - ``mrc_blk``
+     - ``mrc_blk``, full
+     - the block path with every stage
+   * - ``mrc_ctx``
+     - ``mrc_ctx``, full
+     - the context memory on 14 macros (``fakeram7_64x256``,
+       ``fakeram7_256x256``, ``fakeram7_2048x39``)
+   * - ``mrc_ledger``
+     - ``mrc_ledger``, 1 port, 4 streams, 256 pool entries
+     - the ledger with its pool on two ``fakeregfile_128x64`` macros
+   * - ``mrc_regs``
+     - ``mrc_regs``, full
+     - the registers and the shadow RAM (one ``fakeram7_64x256``)
+   * - ``mrc_arb``
+     - ``mrc_arb``, 16 streams
+     - the arbiter with all four ports
+   * - ``mrc_alloc``
+     - ``mrc_alloc``, full
+     - bit allocation with its dividers
+   * - ``mrc_fit_queue``
+     - ``mrc_fit_queue``, full
+     - the fit job queue and its macro
+   * - ``mrc_fit_average``, ``mrc_fit_terms``
+     - full
+     - the front end of the fit
+   * - ``mrc_fit_buffer``
+     - ``mrc_fit_buffer``, full
+     - the fit engine's entry buffer on two macros
+   * - ``mrc_fit_zpass``, ``mrc_fit_sigma_pass``, ``mrc_fit_ratio``,
+       ``mrc_fit_log``
+     - full
+     - the passes and the ratio and logarithm of the fit engine
+   * - ``mrc_fit_predict``
+     - ``mrc_fit_predict``, VOD width (24 bits)
+     - the VOD predictor of the fit engine
+   * - ``mrc_fit_predict_mad``
+     - ``mrc_fit_predict``, MAD width (16 bits)
+     - the MAD predictor of the fit engine
+   * - ``mrc_fit_divide``
+     - ``mrc_div_iter`` at the fit engine's widths (30 by 5 bits)
+     - the divider of the fit engine's offset
+   * - ``mrc_fit_engine``
+     - ``mrc_fit_engine``, full
+     - the engine's own sequencing and all its parts, with the two
+       predictors as blocks from the layouts above
+   * - ``mrc_fit``
+     - ``mrc_fit``, full (64 streams)
+     - the fit's own sequencing, the queue, averages and terms, with the
+       engine as a block from the layout above
+
+Two units are reduced because they are past 40,000 cells at full size, a
+limit we read on the cells of synthesis. ``mrc_arb`` is laid out at 16
+streams. ``mrc_ledger`` at one port and four streams still gives 42,366
+cells with its full pool of 384 entries, so its pool is cut to 256 entries,
+which keeps the logic of each entry and two of the three macros and gives
+33,216 cells.
+
+``mrc_fit_engine`` is 49,883 cells flat (``make synth
+UNIT=mrc_fit_engine``), and ``mrc_fit`` holds it, so ``mrc_fit`` is 59,732
+cells even at four streams (``SYNTH_PARAMS=NUM_STREAMS=4``). Both are laid
+out whole at full size as a hierarchy of blocks instead:
+
+* The two ``mrc_fit_predict`` units are laid out first. Their flow also
+  writes an abstract LEF and a timing model for each corner.
+* ``mrc_fit_engine`` is synthesized with both predictor instances kept as
+  black boxes, one module for each width, and the abstract views stand for
+  them in its layout. What is left is 26,544 cells.
+* ``mrc_fit`` is synthesized with the engine as a black box (15,326
+  cells) and takes the engine's own abstract views in the same way.
+
+The parts of both are also laid out as units of their own, so that a
+failure points at its module.
+
+``syn/block_views.py`` copies the views under the names the boxes have in the
+netlist. The equivalence proof of a unit compares its blocks at their pins, so
+each predictor and the engine are proved in their own layouts, and the unit
+that holds them proves the rest. Timing across a block boundary is signed off
+against the block's timing model.
+
+What is not laid out:
+
+* The reset synchronizer and wiring of ``mrc_top``.
+* Paths between units. They are timed against the port delays of the SDC
+  (30% of the period on each side), not against the unit at the other end.
+* The GDS of a unit that holds blocks has no geometry inside the blocks. The
+  blocks' GDS stays in their own flow folders and is not merged.
+
+Settings
+--------
+
+Every unit takes the same ``config.mk`` and SDC. A setting for some units is
+keyed on the unit's top module in ``config.mk``, with its reason beside it.
+
+* Floorplan. Core utilization is 40% with an aspect ratio of 1, placement
+  density 0.60 and a macro halo of 2 um.
+* Corners. Timing is signed off at the slow (WC) and fast (BC) corners of the
+  platform. The fakeram and fakeregfile macros have one Liberty file each,
+  which both corners read.
+* Port delays. Every input and output has a maximum delay of 30% of the
+  period and a minimum of 5% (inputs) or 2% (outputs), because the pipelines,
+  entropy coders and host sit on the same clock outside the block.
+* Reset. Before placement ``rst_n`` is a false path, because its net is not
+  yet buffered. A hook (``syn/time_reset.tcl``) takes the exception back
+  before clock tree synthesis, so recovery and removal are signed off with
+  the data paths. It is the only timing exception.
+* Register-file macros. ``fakeregfile_128x64`` has all of its 200-odd signal
+  pins on one 33.6 um edge. Left to the macro placer, such macros were set
+  side by side with 2.4 um between the pin edge of one and the back of the
+  next, and the router left 455 violations in the ledger and 410 in the fit
+  queue, over two placement seeds each. In every unit that holds them they
+  are now placed by ``syn/macro_place.tcl`` instead, stacked edge to edge in
+  a column against the right side of the core with the pins facing the
+  cells, and in a mirrored second column on the left when one column is not
+  enough. No pin edge faces another macro, and the rows are cut 6 um back
+  from every macro edge (``MACRO_ROWS_HALO_X``) so that the pins fan out
+  before they reach the cells. The ledger and the fit queue now route
+  without a violation. The ledger with its full pool of 384 entries on three
+  macros routed clean in the same way (``make pnr-mrc_ledger
+  PNR_PARAMS_mrc_ledger='NUM_PORTS=1 NUM_STREAMS=4'``, setup +350.0 and
+  +736.0 ps, hold +49.5 and +26.9 ps at WC and BC, proved equal).
+* Blocks. A block routes no higher than the layer of its supply pins, so
+  that the unit that holds it can reach those pins with straps on the layer
+  above. The predictors take the platform's supply grid for blocks, with pins
+  on M5, and route up to M5. The engine routes up to M6, and its grid
+  (``syn/pdn_blocks.tcl``) is the platform's grid with M6 straps over the
+  predictors and M6 pins of its own. ``mrc_fit`` takes the same script, which
+  adds M7 straps over the engine.
+* Hold in ``mrc_fit``. Its clock tree is about 350 ps deep, because it is
+  balanced with the tree inside the engine, while its inputs arrive 130 ps
+  after the clock edge at the port. Some 2,300 input paths then missed hold,
+  the flow's hold repair stopped at its limit on buffers, and the routed unit
+  missed hold by 194 ps (WC) and 58.5 ps (BC). A hook after clock tree
+  synthesis (``syn/hold_repair.tcl``) repairs hold again with a higher limit.
+  The unit then carries about 14,000 hold buffers, which a layout of the
+  whole design, where these inputs come from registers on the same tree,
+  would not need.
+* Sign-off figures. A hook (``syn/signoff_report.tcl``) writes the worst
+  setup and hold slack at each corner and the number of nets of two or more
+  pins that have no wire.
+
+Results
+-------
+
+The table is from ``make pnr`` on this branch with ``NUM_CORES=4``, which
+took 43 minutes (2,562 s) while the machine was shared with other jobs.
+Slack is the worst of the routed layout in ps.
+Cells are counted after synthesis, for ``mrc_fit_engine`` and ``mrc_fit``
+without their blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - size
+     - cells
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - result
+   * - ``mrc_blk``
+     - full
+     - 30,439
+     - 314.6
+     - 924.3
+     - 46.1
+     - 30.5
+     - pass
+   * - ``mrc_ctx``
+     - full, 14 macros
+     - 5,891
+     - 944.9
+     - 991.3
+     - 45.9
+     - 38.6
+     - pass
+   * - ``mrc_ledger``
+     - 1 port, 4 streams, 256 entries, 2 macros
+     - 33,216
+     - 401.1
+     - 805.9
+     - 34.1
+     - 29.1
+     - pass
+   * - ``mrc_regs``
+     - full, 1 macro
+     - 38,693
+     - 851.3
+     - 999.5
+     - 41.5
+     - 13.9
+     - pass
+   * - ``mrc_arb``
+     - 16 streams
+     - 35,437
+     - 352.8
+     - 710.0
+     - 40.5
+     - 21.0
+     - pass
+   * - ``mrc_alloc``
+     - full
+     - 21,085
+     - 323.3
+     - 1119.2
+     - 32.6
+     - 33.4
+     - pass
+   * - ``mrc_fit_queue``
+     - full, 1 macro
+     - 5,812
+     - 675.7
+     - 864.1
+     - 13.0
+     - 34.0
+     - pass
+   * - ``mrc_fit_average``
+     - full
+     - 1,712
+     - 929.1
+     - 1384.0
+     - 59.4
+     - 37.0
+     - pass
+   * - ``mrc_fit_terms``
+     - full
+     - 4,771
+     - 649.3
+     - 1662.5
+     - 39.5
+     - 30.7
+     - pass
+   * - ``mrc_fit_buffer``
+     - full, 2 macros
+     - 388
+     - 1553.5
+     - 1692.0
+     - 31.1
+     - 35.7
+     - pass
+   * - ``mrc_fit_zpass``
+     - full
+     - 6,679
+     - 380.7
+     - 1133.5
+     - 66.4
+     - 29.0
+     - pass
+   * - ``mrc_fit_sigma_pass``
+     - full
+     - 8,155
+     - 455.3
+     - 1179.6
+     - 67.1
+     - 30.1
+     - pass
+   * - ``mrc_fit_predict``
+     - VOD width
+     - 13,559
+     - 425.4
+     - 1143.0
+     - 67.4
+     - 31.2
+     - pass
+   * - ``mrc_fit_predict_mad``
+     - MAD width
+     - 9,485
+     - 408.0
+     - 1158.0
+     - 66.9
+     - 30.9
+     - pass
+   * - ``mrc_fit_ratio``
+     - full
+     - 2,214
+     - 503.1
+     - 1455.7
+     - 66.5
+     - 35.2
+     - pass
+   * - ``mrc_fit_log``
+     - full
+     - 1,629
+     - 602.7
+     - 1222.0
+     - 60.8
+     - 37.1
+     - pass
+   * - ``mrc_fit_divide``
+     - 30 by 5 bits
+     - 209
+     - 1510.5
+     - 1668.9
+     - 78.5
+     - 35.8
+     - pass
+   * - ``mrc_fit_engine``
+     - full, 2 blocks, 2 macros
+     - 26,544
+     - 225.9
+     - 1415.2
+     - 63.1
+     - 26.7
+     - pass
+   * - ``mrc_fit``
+     - full, 1 block, 1 macro
+     - 15,326
+     - 593.1
+     - 1253.5
+     - 55.7
+     - 33.2
+     - pass
+
+Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,
+``mrc_fit_engine`` and ``mrc_fit``, the equivalence reference holds an x (a
+constant x, or a read that can pass the end of an array), so their proofs
+let such an x take any value.
+
+Known limits
+------------
+
+* A block is timed in its own layout against the port delays of the SDC, and
+  the unit that holds it times the paths to and from its pins against its
+  timing model. Neither sees the other's wires, so paths that cross a block
+  boundary are signed off with the model's figures only.
+* ``mrc_fit_engine`` and ``mrc_fit`` hold more than 40,000 cells after
+  routing (tap cells and buffers of the layout included), though each
+  synthesizes to far fewer. ``mrc_fit`` owes most of its count to the hold
+  buffers described under Settings.
+* The ledger is laid out with 256 of its 384 pool entries, so its third
+  macro and a third of its entries are signed off only by the run named
+  under Settings, not by ``make pnr``.
