@@ -681,13 +681,10 @@ static void test_twin(void) {
 // MODEL FIT
 // Entries are {bits_avg, qp_avg, mad_avg, vod_avg}. The expected values were
 // worked through the steps of the specification with a calculator.
-static void fit_case_held(const char* name, uint32_t g0, int64_t held, const uint32_t rows[][4],
-                          int count, uint32_t sigma, int64_t xi2, int64_t log2_xi1, uint32_t fits,
-                          uint32_t mad_pred, uint32_t vod_pred) {
+static level_state* fit_rows(uint32_t g0, int64_t held, const uint32_t rows[][4], int count) {
   stream_state* s = &model.streams[0];
   level_state* lv = &s->levels[0];
   ledger_frame lf;
-  char what[64];
   memset(lv, 0, sizeof(*lv));
   memset(&lf, 0, sizeof(lf));
   lv->sigma = g0;
@@ -695,6 +692,14 @@ static void fit_case_held(const char* name, uint32_t g0, int64_t held, const uin
   lv->log2_xi1 = 0x7000;
   for (int i = 0; i < count; i++) put_history(lv, rows[i][0], rows[i][1], rows[i][2], rows[i][3]);
   fit_level(s, lv, &lf, 0);
+  return lv;
+}
+
+static void fit_case_held(const char* name, uint32_t g0, int64_t held, const uint32_t rows[][4],
+                          int count, uint32_t sigma, int64_t xi2, int64_t log2_xi1, uint32_t fits,
+                          uint32_t mad_pred, uint32_t vod_pred) {
+  const level_state* lv = fit_rows(g0, held, rows, count);
+  char what[64];
   snprintf(what, sizeof(what), "%s sigma", name);
   expect(what, lv->sigma, sigma);
   snprintf(what, sizeof(what), "%s xi2", name);
@@ -715,17 +720,8 @@ static void fit_case_held(const char* name, uint32_t g0, int64_t held, const uin
 // Sigma, xi2 and the fit count alone, for cases about the bounds.
 static void fit_bounds_case(const char* name, uint32_t g0, int64_t held, const uint32_t rows[][4],
                             int count, uint32_t sigma, int64_t xi2, uint32_t fits) {
-  stream_state* s = &model.streams[0];
-  level_state* lv = &s->levels[0];
-  ledger_frame lf;
+  const level_state* lv = fit_rows(g0, held, rows, count);
   char what[96];
-  memset(lv, 0, sizeof(*lv));
-  memset(&lf, 0, sizeof(lf));
-  lv->sigma = g0;
-  lv->xi2 = held;
-  lv->log2_xi1 = 0x7000;
-  for (int i = 0; i < count; i++) put_history(lv, rows[i][0], rows[i][1], rows[i][2], rows[i][3]);
-  fit_level(s, lv, &lf, 0);
   snprintf(what, sizeof(what), "%s sigma", name);
   expect(what, lv->sigma, sigma);
   snprintf(what, sizeof(what), "%s xi2", name);
