@@ -49,21 +49,22 @@ test thread never races the clock edge.
   fixed number of cycles after the request's acceptance (the lag in request
   slots times the slot spacing). The bits follow
   S = xi1 * sqrt((sigma * sqrt(VOD) + sqrt(MAD)) / Q) + xi2 with
-  Q = 2^((QP - 4) / 6), drifting sigma, xi1 and xi2, and 15% noise per block.
+  Q = 2^((QP - 4) / 6). Sigma drifts within 0.85 to 1.15, xi1 within 102 to
+  154 and xi2 within 3 to 9 bits per block, and each block has 15% noise.
   A test can drop a feedback or every feedback of a stream, hold it until a
   chosen cycle, or inject feedback with a bogus tag or an unknown block,
-  either in a free cycle or ahead of the port's scheduled feedback. The bits fed back are summed per stream and frame
-  for the accuracy test.
-* Scoreboard. Each port keeps a queue of expected responses. Every response
-  is checked for QP, status, stream, frame and block, exactly once and in port
+  either in a free cycle or ahead of the port's scheduled feedback. The bits
+  fed back are summed per stream and frame for the accuracy test.
+* Scoreboard. Each port keeps a queue of expected responses. Every response is
+  checked for QP, status, stream, frame and block, exactly once and in port
   order, and its tag is then bound in the model. The testbench numbers each
   port's accepted requests from reset, as the block does for the age of its
   entries, and a tag given again while its entry is live (its feedback not
-  sent, and the request that ends its life not yet accepted) is an error. The latency from acceptance to
-  the first cycle the response is valid is measured on every response and
-  bounded at 40 cycles in tests that run at the specified load. Where a test
-  asks for it, the QP of every served response is also compared with the
-  model's real-valued twin.
+  sent, and the request that ends its life not yet accepted) is an error. The
+  latency from acceptance to the first cycle the response is valid is measured
+  on every response and bounded at 40 cycles in tests that run at the
+  specified load. Where a test asks for it, the QP of every served response is
+  also compared with the model's real-valued twin.
 * Turn order. Where a test asks for it, a reference of the round-robin rule
   follows the requests of every port and the cycle from which the oldest
   unserved one is eligible. A request answered in cycle a was served in cycle
@@ -123,6 +124,12 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - writes that must not reach other registers: the debug address read
        back, an error bit left alone by writes elsewhere with that bit in
        their data, and a flush written together with enable
+   * - ``debug_reads``
+     - streams 0 and 1 of 16 blocks, guard 2,000, FB_TIMEOUT 1,500, a cycle
+       watchdog of 60,000 edges
+     - a context debug read of the low 16 words of every bank, while both
+       streams are ACTIVE and again between their frames, finishes and
+       leaves the QPs matching the model
    * - ``random_init``
      - four streams, three frames, started from a random state of
        ``mrc_top``
@@ -241,6 +248,15 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        job is the last of every frame-end transfer
      - the same, with the job of the deciding frame end running long after
        the commit
+   * - ``commit_structure``
+     - three streams at G = 4 with N = 8 and two HGOPs per intra period,
+       guard 2,500, four runs from reset with a commit on one stream in frame
+       1, 6, 7 or 3 that takes it to G = 8, 8, 1 or 16, N = 12, QP 12 to 40,
+       fewer HGOPs, three times the rate, a smaller buffer and new weights,
+       22 frames
+     - every response against the model through the commit, whose limits
+       land at an HGOP start and its rate and structure at a later intra
+       period start, with CTRL, JOB_FRAME and FULLNESS read every 700 cycles
    * - ``commit_sensitivity``
      - three streams at G = 4 with two HGOPs per intra period, a commit on
        stream 1 in frame 1 that takes it to G = 8 with one HGOP per period,
@@ -252,20 +268,8 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - one stream each at G = 4, 8 and 16 with intra periods of 32 frames, N =
        99 (QCIF), 10 intra periods per stream (``+periods=N`` sets the
        count), the drifting plant with 15% noise
-     - error ratio at most 0.08 in 90% of intra periods at each G, every
-       period counted, and QP within 1 of the model's real-valued twin on 99%
-       of served blocks. Each period's error ratio and bitrate deviation are
-       printed, and each missed period is listed frame by frame with level,
-       target, bits, frame QP, mean block QP and the record's sigma, xi1 and
-       xi2. Every record is also checked against ``LOOP_CTRL``, which the
-       test writes at its reset value: the frame QP moves by at most
-       ``qp_step`` from the previous model record of its slot (I frames
-       apart from level 0's P frames), and records forced to ``qp_max`` or
-       taken as initial-rule records (a level with no frame two or more
-       frames earlier) are neither checked nor taken as references. The
-       targets of one level in one HGOP lie within
-       (16 + b) / (16 - b) of each other. The largest step and target spread
-       per level are printed beside the error ratio
+     - error ratio and twin QP of the closed loop and the ``LOOP_CTRL``
+       bounds on every record, see Closed-loop accuracy
    * - ``loop_limits``
      - one stream at G = 4, two HGOPs per period, 32 blocks, weights I 8.0,
        P 2.0 and B 1.0, ``LOOP_CTRL`` at qp_step 2, fit_spread 2,
@@ -299,6 +303,12 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - a feedback that never comes, one accepted in the timeout cycle (does
        not count) and one a cycle earlier (counts), the FB_TIMEOUT error bit,
        later QPs, and the history entry through the debug window
+   * - ``timeout_edges``
+     - streams 0 and 1 of 16 blocks, guard 1,500, eight frames
+     - frames closed by their last feedback under FB_TIMEOUT 1,000, timeouts
+       of 0, 1 and 2 cycles, and under FB_TIMEOUT 400 a held feedback
+       released one cycle before the timeout and in its cycle, each judged
+       by the later QPs and registers, latency bound
    * - ``age_edges``
      - stream 0 and a filler stream alone on port 0, guard 2,000, five held
        entries of stream 0 at port requests 31, 32, 64, 96 and 128, the last
@@ -418,28 +428,95 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        fit, the records from 3 on and their frame QPs differ, so the test
        tells the two outcomes apart
 
-Cover points
-------------
+Closed-loop accuracy
+--------------------
 
-The summary of each test counts the response status codes, the frame ends,
-dropped feedback, request stall cycles and the latency per port. Beyond the
-tests above we want to see:
+``accuracy`` runs the loop on three streams, one per port, at G = 4, 8 and 16
+with 8, 4 and 2 HGOPs filling an intra period of 32 frames, N = 99 and 10
+intra periods each, from the drifting plant with 15% noise. It writes
+``LOOP_CTRL`` at its reset value (qp_step 16, target_spread 8). For every
+intra period it prints the error ratio of equation (58) and the bitrate
+deviation (see Readings of the specification), and the specification asks for
+a ratio of at most 0.08 in 90% of the intra periods at each G. Every served
+block's QP is compared with the model's real-valued twin, and the
+specification asks for a distance of at most 1 on 99% of them.
 
-* each status code, including NO_RECORD when ``GUARD_CYCLES`` is set below the
-  job time;
-* a frame end and a request of one stream in one cycle, and a frame end and a
-  feedback of one stream in one cycle;
-* a request in the same cycle as a flush or enable write;
-* a full request FIFO on every port;
-* BUF_OVERFLOW and BUF_UNDERFLOW on a stream.
+Every record is also checked against ``LOOP_CTRL``. The frame QP moves by at
+most ``qp_step`` from the previous model record of its slot (I frames apart
+from level 0's P frames). Records forced to ``qp_max`` and records taken by
+the initial rule (a level with no frame two or more frames earlier) are
+neither checked nor taken as references. The targets of one level in one
+HGOP lie within a ratio of (16 + b) / (16 - b) of each other, with b the
+target spread, which makes 3.0 here. The largest step and spread per level are printed, and
+each missed intra period is listed frame by frame with level, target, bits,
+frame QP, mean block QP and the record's sigma, xi1 and xi2.
 
-The meetings of transfers in one cycle are placed by ``meetings``, which
-prints each one it reaches and fails on one it misses. ``error_table`` prints
-each error case it sees. ``buffer_clamp`` prints how many QPs the watermarks
-changed and ``isolation_collide`` how many feedbacks it moved. A request in
-the same cycle as an enable write, a full request FIFO on every port and the
-NO_RECORD status are not reached by any test, and none of these points is
-collected in covergroups yet.
+The figures below are from ``make test-top`` with the list seed 29. The step
+column gives the I frames first and then the levels from 0 up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - G
+     - periods within 0.08
+     - missed periods (error ratio)
+     - largest frame-QP step
+     - largest target spread per level
+   * - 4
+     - 9 of 10
+     - 0 (0.102)
+     - 6, 11, 11, 15
+     - 1.00, 1.00, 2.31
+   * - 8
+     - 9 of 10
+     - 0 (0.130)
+     - 8, 10, 11, 16, 14
+     - 1.00, 1.00, 2.10, 2.13
+   * - 16
+     - 7 of 10
+     - 0 (0.156), 1 (0.080), 2 (0.096)
+     - 3, 6, 11, 16, 16, 16
+     - 1.00, 1.00, 2.02, 2.60, 3.00
+
+In all, 25 of 30 intra periods (83.3%) are within 0.08, and the QP is within
+1 of the twin on 99.83% of 95,040 blocks (160 blocks further apart). The step
+and target bounds held on every checked record, so the only mismatch of the
+run is the G = 16 ratio, and ``accuracy`` is listed as a known issue. The
+frame lists of the missed periods show two causes.
+
+* Period 0 starts on records of the initial rule. At G = 16 frames 0 to 5
+  run at frame QP 40 to 45 with the default sigma of 1.000 and xi2 of 0, and
+  spend 53% of their targets (frame 0: 5,927 bits for a target of 19,584).
+  Once model records take over, the frame QP falls to 13 at level 0 (frame
+  16), 16 at level 1 (frame 17) and 20 to 41 at levels 2 to 4 (frames 6 to
+  31). Frames 0 to 5 give 24,683 of the period's 37,654 bits of absolute
+  error, and frames 10 to 31 alone have a ratio of 0.053. Period 0 is also
+  the only miss at G = 4 and G = 8, where frames 0 to 9 give 55% and 60% of
+  its error.
+* In periods 1 and 2 the records of levels 3 and 4 carry sigma at its floor of
+  0.25 (16 and 21 of their 24 records, the others up to 0.416 and 0.294), with
+  xi2 of 14.25 to 17.31 bits per block at level 3 and 11.75 to 14.50 at level
+  4, both outside the plant's ranges (Testbench), so these fits place more of
+  the bits in the constant term than the plant does. The level 2 records of
+  the same periods carry sigma of 1.133 to 1.558. The level 3 and 4 frames
+  miss their targets by more than 10% on 9 of 24 frames in period 1 (frame 55:
+  3,457 bits for 2,703, frame 36: 6,168 for 4,939) and on 10 of 24 in period 2
+  (frame 76: 3,809 for 5,002, frame 68: 5,349 for 6,657). They give 60% and
+  70% of the absolute error of the two periods, which end at 0.080, just above
+  the limit, and 0.096.
+
+This drift of sigma away from the plant resembles the ``recovery_loop`` known
+issue of the fit testbench (Unit testbenches), in which successive fits move
+along the sigma and xi1 valley instead of towards the plant.
+
+Unit testbenches
+----------------
+
+The block QP pipeline, its square root, its divider and the model fit have
+testbenches of their own, run by ``make test-bench`` and described in
+``dv/unit/README.rst`` together with the fit's parameter recovery tests.
+``recovery_loop`` is a known issue there (``dv/unit/fit/known_issues``):
+successive fits from a stale sigma do not converge to the plant's model.
 
 Readings of the specification
 -----------------------------
@@ -465,8 +542,8 @@ below.
   buffer limits and the flat fit keep every wait they check at 30,000 or
   more, because below the refit bound the end of a start or flush and
   whether a frame end is taken are not specified (Minnow-RC interface
-  specification, Frame end). The older tests run at smaller guards with at
-  most eight streams and were left as they are.
+  specification, Frame end). The other tests run at smaller guards with at
+  most eight streams.
 * ``MAD_MAX`` and the other limits read when a request is served are written
   only while no request is outstanding.
 * A shadow word read before its first write may return X in simulation,
@@ -529,7 +606,7 @@ Design review cases
    * - entropy coder exactly 256 blocks behind
      - ``refit_bound``
    * - a target at or below xi2
-     - not covered by a directed test yet
+     - ``target_xi2``
    * - block path latency
      - latency bound in ``full_load``, ``full_load_aligned``, ``refit_bound``,
        ``letterbox``, ``fade_to_black``
@@ -561,12 +638,12 @@ Design review cases
 Not yet checked
 ---------------
 
-* ``accuracy`` does not reach the error-ratio target and is listed in
-  ``dv/tests/known_issues``.
+* ``accuracy`` does not reach the error ratio at G = 16 (Closed-loop
+  accuracy) and is listed in ``dv/tests/known_issues``.
+* Successive fits from a stale sigma do not converge (``recovery_loop`` in
+  ``dv/unit/fit/known_issues``).
 * Feedback sent before its response has left is not checked, because the
   model cannot tell when the block produces a response.
-* A flush now ends the timers of the stream's frames (interface
-  specification, "Feedback"), so ``isolation`` passes.
 * ``isolation_collide`` shows the accepted limitation that a coder delaying
   one stream's feedback for another's changes the first stream's QPs.
 * Late feedback matching a later owner is reached only with a block
@@ -577,53 +654,46 @@ Not yet checked
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed
   as a known issue until the specification says how the status can arise.
-* The directed tests of a target at or below xi2 (``target_xi2``), of a full
-  request FIFO on every port (``full_fifos``) and of a request in the cycle of
-  a CTRL write (``ctrl_meetings``) are in the list.
 
 Formal proofs
 -------------
 
 ``make formal`` proves the ordering, ownership and progress rules of the
-arbiter and the ledger with SymbiYosys at two ports and four streams, each
-unit in a harness that stands in for its neighbours. The note "Formal proofs"
-beside the harnesses lists every property, environment rule, invariant and
-depth, and pairs each assertion with its twin in the bound checkers, which
+arbiter and the ledger with SymbiYosys, by k-induction at two ports and four
+streams, each unit in a harness that stands in for its neighbours.
+``dv/formal/README.rst`` lists every property, environment rule, invariant
+and size, and pairs each assertion with its twin in the bound checkers, which
 run in ``make test``.
 
-* The arbiter's properties (answers once and in order, tags, occupancy bounds
-  and the issue and response progress bounds) are proved by induction, for
-  any pipeline that returns each port's responses in order.
-* The ledger's entry properties (offer only free entries, advance the reuse
-  count, keep the live set, retire exactly by the specified match rule, offer
-  a free entry within two cycles) are proved by induction, for writebacks in
-  any order at least one cycle after the issue, with entry ages and stale
-  takes driven. So are the entry's life, the stale flags of a flushed stream
-  and the rule that no feedback of a flushed generation counts, and, at one
-  stream, the slot counts.
-* The per-stream balance of in-flight allocations is proved by induction at
-  two ports, four streams and two entries per port with the entry ages
-  driven, on a chain of slot and member invariants. The allocation sums are
-  proved with at most one nonzero allocation in a trace, which covers every
-  trace because no control path of the ledger reads an allocation, a fact
-  read in the RTL and not proved (``dv/formal/README.rst``).
+* The arbiter answers each request once, in order and with its tag, and
+  meets its occupancy and progress bounds, for any pipeline that returns each
+  port's responses in order.
+* The ledger offers only free entries, advances the reuse count, keeps the
+  live set, retires exactly by the specified match rule and offers a free
+  entry within two cycles, for writebacks in any order at least one cycle
+  after the issue, with entry ages and stale takes driven. The entry's life,
+  the stale flags of a flushed stream and the rule that no feedback of a
+  flushed generation counts are proved as well.
+* The per-stream balance of in-flight allocations is proved at two entries
+  per port with the entry ages driven, on a chain of slot and member
+  invariants. The allocation sums are proved with at most one nonzero
+  allocation in a trace. This covers every trace because no control path of
+  the ledger reads an allocation, which was read in the RTL and is not
+  proved.
 
 Coverage
 --------
 
 ``make coverage`` builds the top-level testbench once with Verilator, with
 line and branch coverage (``--coverage-line``) and covergroups
-(``--coverage-user``), runs every line of ``dv/tests/list`` from that build,
-JOBS at a time or in make's job slots under ``make -j``, longest first, and
+(``--coverage-user``), runs every line of ``dv/tests/list`` on that build and
 merges the data with ``verilator_coverage``. No other coverage is collected.
-The model's fast path is compiled at -O1 and the rest at -O0, in sixteen
-groups that the build jobs share, and Verilator's run-time library at -O2. Only points in ``rtl/``
-count towards the line and branch figures, because
+Only points in ``rtl/`` count towards the line and branch figures, because
 ``dv/coverage/rtl_only.vlt`` turns coverage off in the testbench, the checkers
 and the macro models. ``dv/coverage/coverage_check.py`` applies the
-exclusions, asks ``verilator_coverage --report summary`` for the figures of
-each unit and of the total, and writes every unhit point to
-``build/coverage/report/report.txt``.
+exclusions, takes the figures of each unit and of the total from
+``verilator_coverage --report summary``, and writes them with every unhit
+point to ``build/coverage/report/report.txt``.
 
 We count Verilator's points. A line point is a block of statements and a
 branch point is one arm of an ``if``, ``case`` or ``?:``. Each parameter set of
@@ -645,7 +715,13 @@ Cover points
 ~~~~~~~~~~~~
 
 The covergroups are in ``dv/tb/tb_coverage.svh``. They sample the ports at the
-edge that completes each transfer, once the block has left reset.
+edge that completes each transfer, once the block has left reset. Beside them,
+the summary of every test counts the response status codes, the frame ends,
+dropped feedback, request stall cycles and the latency per port. ``meetings``
+prints each meeting of transfers it reaches and fails on one it misses,
+``error_table`` prints each error case it sees, ``buffer_clamp`` prints how
+many QPs the watermarks changed and ``isolation_collide`` how many feedbacks
+it moved.
 
 .. list-table::
    :header-rows: 1
@@ -748,12 +824,9 @@ specification says how the status can arise.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` built the tree with the entry aging, the
-model offset and the split units, and ran the 44 tests of the list with
-JOBS=3 in 27 minutes, on this machine under a load average of 10 to 50 from
-other runs. It passed. Every test reached its end, every test outside the
-known issues passed, and every cover point of the test plan was hit, apart
-from the two excluded bins. The build took 393 s and ``accuracy`` alone 809 s.
+The last run of ``make coverage`` passed. Every test reached its end, every
+test outside the known issues passed, and every cover point was hit apart
+from the two excluded bins.
 
 .. list-table::
    :header-rows: 1
@@ -792,9 +865,7 @@ from the two excluded bins. The build took 393 s and ``accuracy`` alone 809 s.
      - 98.4% (1833/1862)
      - 97.8% (1316/1345)
 
-Both totals meet the target. The known issues failed as listed. In this run
-the testbench still drew its stimulus seed with ``$urandom``, so the same list
-seed gave other statistics and plant noise than in the simulator.
+Both totals meet the target. The known issues failed as listed.
 
 These points were left unhit:
 
@@ -827,77 +898,6 @@ These points were left unhit:
   encodings inside the units, which we have not read, so they are neither
   tested nor excluded.
 
-The run took 10 min 10 s on eight cores shared with other jobs. The load
-average was 19 at the start and 10 at the end, and samples every 30 s ranged
-from 7 to 34. The times below are from that run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - time
-   * - Verilator build
-     - 268.5 s (69 s to Verilate, 195 s of C++ with three jobs)
-   * - tests
-     - 882 s between them, about 340 s of wall time
-   * - longest tests
-     - ``commit_structure`` 160 s, ``commit_load`` 151 s, ``errors_isolation``
-       82 s, ``accuracy`` 70 s, ``full_load`` 68 s
-   * - merge and check
-     - 2 s
-
-On a machine with two cores and JOBS=2 we estimate about 12 minutes, at the
-same speed per core: 75 s of Verilation, 470 s of C++ CPU time (measured in
-a separate build) on two jobs, and at most 882 s of tests on two. That run
-has not been made, so the figure is an estimate.
-
-The same target took 35 minutes with JOBS=4 before. Three changes account for
-the difference. Verilator inlines every task into its caller, so the main
-``initial`` block of the testbench became one C++ function of 263,000 lines,
-whose compile alone took 12 minutes at -O0 under a load average near 50. Each
-test now runs in a ``fork`` of its own and becomes a separate function. The
-fast path is compiled at -O1 instead of -O0, which ran ``full_load`` in 64 s
-of CPU time instead of 295 s. The C++ goes into sixteen groups, where the
-default of one group per build job left most of the compile to two large
-files.
-
-Since ``accuracy`` runs 30 intra periods, it sets the time of ``make
-coverage``, at about 1,000 s of CPU time after a build of about 720 s of CPU
-time (100 s of it to verilate, on one core and in 10.6 GB). We ran one
-period of it (``+periods=1``) on the build of ``make coverage``, by hand and
-with three cores in use:
-
-* The profile (``perf``) puts about 37% of the time in Verilator's timing
-  scheduler, which resumes the testbench's waiting processes, about 30% in
-  the four ports' ledger pools and the rest in the other logic of the design
-  and the testbench. The run-time assertion controls take under 1%, and the
-  covergroups, sampled only on events, do not show.
-* Verilator's run-time library at -O2 instead of -O1 took the CPU time from
-  102 s to 95 s, and building that library at -O2 took 27 s of CPU time, so
-  it is built at -O2.
-* The fast path at -O2 was stopped after 25 minutes on two build jobs, with
-  13 of the 16 groups built and two of them past 10 and 6 minutes of CPU time
-  each, which would cost more build time than it could save in the run.
-* ``--threads 2`` took 251 s and 254 s of CPU time under a load average near
-  23, against 120 s on one thread at a load of 10, because its threads wait
-  for each other on a busy machine. It is not used.
-
-The effect of line coverage alone was not measured.
-
-Before the checker fix, ``random_init`` failed under Verilator. From a random
-start the reset synchronizer could begin low, so its output never fell and no
-flop saw the asynchronous reset before the first clock edge. The checkers'
-own armed flops then held their random values at that edge, and 39 assertions
-fired once on the random state, the first of them the alloc checker's commit
-done without a job done. Every error was at 1 ns (``[1000]`` in the log),
-which had been read as the thousandth error. The design's flops with an
-asynchronous reset clear at that edge, and no assertion fired after it. The
-checkers now also stay off while their reset input is low, which changes
-nothing in normal operation, and ``random_init`` passes in both simulators
-(in Verilator with seeds 1 to 5 as well as its listed seed 7). We expect a
-four-state simulator to see the synchronizer output go from X to 0 and reset
-at once, which would explain why the test passed there before.
-
 Limits
 ~~~~~~
 
@@ -913,19 +913,27 @@ Mutation
 --------
 
 ``make mutants`` plants the one-line faults of ``dv/mutants/mutants.tsv`` in
-copies of the RTL, one per copy, and runs the test that each row names. The
-rows were drawn by ``dv/mutants/draw.py`` with ``shuf`` on seeded random
-sources, half in control lines, and every unit holds a share of rows in
-proportion to its lines of logic. A row is killed when its test fails by a
-checker, a model compare or the testbench's cycle watchdog. A surviving row
-needs a new test or a proof that the fault changes no output of its unit,
-and at most two rows may be waived. Any other survivor fails the run.
-``dv/mutants/README.rst`` gives the draw, the kill rule, each proof with what
-it rests on, the waivers and the last run.
+copies of the RTL, one per copy, and runs the test that each row names. These
+are deliberate test bugs, never a switch in the product. The rows were drawn
+by ``dv/mutants/draw.py`` on seeded random sources, half in control lines,
+with every unit holding a share in proportion to its lines of logic. A row is
+killed when its test fails by a checker, a model compare or the testbench's
+cycle watchdog. A surviving row passes only with a waiver or with a
+k-induction proof that the fault changes no output of its unit, recorded in
+its result column, and the run fails on any other survivor. At most two rows
+may be waived, and the two waivers (M28 and M34) are behaviour that the
+specification leaves open.
+
+The last run of ``make mutants`` left no row open. Of 63 rows, 53 were
+killed, M28 and M34 were waived, and M04, M09, M13, M14, M21, M35, M52 and
+M56 are proved equivalent. M14, which changes the frame bits of a ledger
+answer, is proved in the ledger's formal harness on the invariants of the
+ledger proofs. ``dv/mutants/README.rst`` gives the draw, the kill rule, each
+proof with the facts it rests on, and the waivers.
 
 The mutants added these checks to the test plan:
 
-* ``commit_sensitivity`` (above), for averages left seeded by a commit;
+* ``commit_sensitivity``, for averages left seeded by a commit;
 * ``port_turns``, for a fixed order of the ports;
 * ``long_fit`` as the named test of two allocator rows, because its 18
   frames reach the sensitivity targets and the fitted frame QP;
