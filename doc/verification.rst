@@ -663,7 +663,7 @@ arbiter and the ledger with SymbiYosys, by k-induction at two ports and four
 streams, each unit in a harness that stands in for its neighbours.
 ``dv/formal/README.rst`` lists every property, environment rule, invariant
 and size, and pairs each assertion with its twin in the bound checkers, which
-run in ``make test``.
+run in ``make test``. Every task passed in the last run of ``make formal``.
 
 * The arbiter answers each request once, in order and with its tag, and
   meets its occupancy and progress bounds, for any pipeline that returns each
@@ -672,13 +672,14 @@ run in ``make test``.
   live set, retires exactly by the specified match rule and offers a free
   entry within two cycles, for writebacks in any order at least one cycle
   after the issue, with entry ages and stale takes driven. The entry's life,
-  the stale flags of a flushed stream and the rule that no feedback of a
-  flushed generation counts are proved as well.
+  the stale flags of a flushed stream, the rule that no feedback of a
+  flushed generation counts and the slot counts of one freely chosen stream
+  are proved as well.
 * The per-stream balance of in-flight allocations is proved at two entries
   per port with the entry ages driven, on a chain of slot and member
   invariants. The allocation sums are proved with at most one nonzero
   allocation in a trace. This covers every trace because no control path of
-  the ledger reads an allocation, which was read in the RTL and is not
+  the ledger reads an allocation, a fact taken from reading the RTL and not
   proved.
 
 Coverage
