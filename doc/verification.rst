@@ -630,6 +630,8 @@ Design review cases
      - ``frame_end_flush``
    * - the ``GUARD_CYCLES`` value a wait takes
      - ``guard_writes``
+   * - the ``FB_TIMEOUT`` value a frame takes, and a timeout of 0
+     - ``timeout_edges``
    * - signed, saturating buffer fullness and signed buffer registers
      - ``buffer_limits``
    * - a fit with SD = 0 from a zero sigma
