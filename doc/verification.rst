@@ -827,9 +827,11 @@ specification says how the status can arise.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` passed. Every test reached its end, every
-test outside the known issues passed, and every cover point was hit apart
-from the two excluded bins.
+The figures below are from ``make coverage`` on the current tree
+(``build/coverage/report/report.txt``). It passed. All 53 tests of the list
+reached their end, the 50 outside the known issues passed, the three known
+issues (``accuracy``, ``no_record`` and ``isolation_collide``) failed as
+listed, and every cover point was hit apart from the two excluded bins.
 
 .. list-table::
    :header-rows: 1
@@ -838,68 +840,92 @@ from the two excluded bins.
      - line
      - branch
    * - ``mrc_regs``
-     - 99.4% (165/166)
+     - 99.4% (170/171)
      - 100.0% (117/117)
    * - ``mrc_arb``
      - 98.6% (70/71)
      - 100.0% (104/104)
    * - ``mrc_blk``
-     - 99.7% (312/313)
-     - 98.6% (142/144)
+     - 99.7% (321/322)
+     - 98.6% (146/148)
    * - ``mrc_ledger``
      - 100.0% (77/77)
-     - 99.1% (115/116)
+     - 98.3% (118/120)
    * - ``mrc_ctx``
      - 100.0% (33/33)
      - 100.0% (24/24)
    * - ``mrc_fit``
-     - 95.0% (288/303)
-     - 96.4% (478/496)
+     - 95.1% (312/328)
+     - 96.6% (504/522)
    * - ``mrc_alloc``
-     - 97.1% (236/243)
-     - 97.0% (260/268)
+     - 97.0% (258/266)
+     - 97.4% (296/304)
    * - shared
-     - 99.4% (651/655)
+     - 99.8% (654/655)
      - 100.0% (74/74)
    * - top
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - total
-     - 98.4% (1833/1862)
-     - 97.8% (1316/1345)
+     - 98.5% (1896/1924)
+     - 97.9% (1385/1415)
 
-Both totals meet the target. The known issues failed as listed.
+Both totals meet the target. The hit counts of the cover points are:
 
-These points were left unhit:
+.. list-table::
+   :header-rows: 1
 
-* ``mrc_exp2_rom``, 57 of 257 entries. A frame job looks up one entry for a
-  weighted target, taken from the low byte of a sensitivity difference, and
-  the fit reaches only the 96 entries ``floor(8 * r / 3)``. The other entries
-  are drawn at random by the weighted targets, and drawing all of them would
-  take several times the jobs that ``long_fit`` and ``accuracy`` run.
-* Saturating arms of the fit (``mrc_fit_engine``, ``mrc_fit_predict``,
-  ``mrc_fit_sigma_pass``, about 30 points): xi2, ``log2_xi1``, sigma, U and
-  the predictor's correction at their limits, a sigma step with SN <= 0 and a
-  zero sigma. The plant's bits follow the model's own form, so its fits stay
-  far from these limits.
-* The sensitivity clamps of the allocation (``mrc_alloc_budget`` line 270,
-  ``mrc_alloc_qp`` lines 244 and 246), which need a log2 sensitivity or a
-  change of it beyond 8, and a record of a level with no frame left in its
-  HGOP (``mrc_alloc_budget`` line 516).
-* The shadow handshake of a start (``mrc_alloc`` lines 163 to 170).
-  ``ctrl_meetings`` queues shadow accesses of another stream behind a start,
-  and still the start's read was never held off.
+   * - bin
+     - hits
+   * - ``cg_status`` OK, CLAMPED, INACTIVE, PORT, FRAME
+     - 184,529, 14, 44, 5, 8
+   * - ``cg_status`` NO_RECORD, STREAM
+     - excluded
+   * - ``cg_meeting`` frame end and request, frame end and feedback
+     - 13, 6
+   * - ``cg_meeting`` request and flush write, request and CTRL write
+     - 11, 4
+   * - ``cg_request_fifo_full`` ports 0 to 3
+     - 34,108, 23,775, 22,114, 21,933
+   * - ``cg_buffer_error`` BUF_OVERFLOW, BUF_UNDERFLOW
+     - 23, 28
+
+These 58 points were left unhit:
+
+* Saturating arms of the fit (``mrc_fit_engine``, ``mrc_fit_log``,
+  ``mrc_fit_predict``, ``mrc_fit_sigma_pass``, 31 points): the xi2 bound, a
+  held xi2 outside it, ``log2_xi1``, sigma, U and the predictor's correction
+  at their limits, a fit of xi1 alone with no rest left and a sigma step that
+  computes a zero sigma. The plant's bits follow the model's own form, so its
+  fits stay far from these limits.
 * A frame whose bits are negative as a signed 32-bit value
   (``mrc_fit_average`` line 36), which takes more than 2^31 bits in one frame.
-* Two arms of the folded QP bounds in ``mrc_blk`` (lines 653 and 654), which
-  ``bounds`` aimed at with ``qp_min`` equal to ``qp_max`` and steps of 15
-  without reaching them.
+* Entry 124 of ``mrc_exp2_rom``, which a frame job looks up for a weighted
+  target from the low byte of a sensitivity difference, and entry 254 of
+  ``mrc_inv1p0_rom``.
+* The clamps of the allocation: the sensitivity difference
+  (``mrc_alloc_budget`` lines 302 and 304) and the scaled sensitivity
+  (``mrc_alloc_qp`` lines 244 and 246), which need a log2 sensitivity or a
+  change of it beyond 8, and the slope taken from ``log2_xi1`` and the model
+  offset (``mrc_alloc_qp`` lines 216 and 217). A record of a level with no
+  frame left in its HGOP (``mrc_alloc_budget`` line 592) is not reached
+  either.
+* The shadow handshake of the allocator (``mrc_alloc`` lines 176 to 183).
+  ``ctrl_meetings`` queues shadow accesses of another stream behind a start,
+  and still the allocator's read was never held off nor answered in its
+  request cycle.
+* Two arms of the folded QP bounds in ``mrc_blk_ratio`` (lines 254 and 255),
+  which ``bounds`` aimed at with ``qp_min`` equal to ``qp_max`` and steps of
+  15 without reaching them.
+* The out-of-range arms of the stream index checks in ``mrc_arb`` (line 184)
+  and ``mrc_ledger`` (lines 436 and 456). Like the excluded ones, a 64-stream
+  build cannot reach them, and they are not yet in the exclusions.
 * The ``default`` arms of five state cases (``mrc_alloc``,
-  ``mrc_alloc_budget``, ``mrc_alloc_split``, ``mrc_fit`` twice) and of the register select
-  in ``mrc_regs``, and single arms in ``mrc_alloc`` (line 232),
-  ``mrc_arb`` (line 148) and ``mrc_ledger`` (line 390). Whether these can be reached depends on
-  encodings inside the units, which we have not read, so they are neither
-  tested nor excluded.
+  ``mrc_alloc_budget``, ``mrc_alloc_split``, ``mrc_fit`` twice) and of the
+  register select in ``mrc_regs``, and the start or rate arm of one
+  transition in ``mrc_alloc`` (line 255). Whether these can be reached
+  depends on encodings inside the units, which we have not read, so they are
+  neither tested nor excluded.
 
 Limits
 ~~~~~~
@@ -927,7 +953,7 @@ its result column, and the run fails on any other survivor. At most two rows
 may be waived, and the two waivers (M28 and M34) are behaviour that the
 specification leaves open.
 
-The last run of ``make mutants`` left no row open. Of 63 rows, 53 were
+The last whole run of the table by ``make mutants`` left no row open. Of 63 rows, 53 were
 killed, M28 and M34 were waived, and M04, M09, M13, M14, M21, M35, M52 and
 M56 are proved equivalent. M14, which changes the frame bits of a ledger
 answer, is proved in the ledger's formal harness on the invariants of the
