@@ -870,25 +870,7 @@ listed, and every cover point was hit apart from the two excluded bins.
      - 98.5% (1896/1924)
      - 97.9% (1385/1415)
 
-Both totals meet the target. The hit counts of the cover points are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - bin
-     - hits
-   * - ``cg_status`` OK, CLAMPED, INACTIVE, PORT, FRAME
-     - 184,529, 14, 44, 5, 8
-   * - ``cg_status`` NO_RECORD, STREAM
-     - excluded
-   * - ``cg_meeting`` frame end and request, frame end and feedback
-     - 13, 6
-   * - ``cg_meeting`` request and flush write, request and CTRL write
-     - 11, 4
-   * - ``cg_request_fifo_full`` ports 0 to 3
-     - 34,108, 23,775, 22,114, 21,933
-   * - ``cg_buffer_error`` BUF_OVERFLOW, BUF_UNDERFLOW
-     - 23, 28
+Both totals meet the target.
 
 These 58 points were left unhit:
 
