@@ -935,12 +935,12 @@ its result column, and the run fails on any other survivor. At most two rows
 may be waived, and the two waivers (M28 and M34) are behaviour that the
 specification leaves open.
 
-The last whole run of the table by ``make mutants`` left no row open. Of 63 rows, 53 were
-killed, M28 and M34 were waived, and M04, M09, M13, M14, M21, M35, M52 and
-M56 are proved equivalent. M14, which changes the frame bits of a ledger
-answer, is proved in the ledger's formal harness on the invariants of the
-ledger proofs. ``dv/mutants/README.rst`` gives the draw, the kill rule, each
-proof with the facts it rests on, and the waivers.
+The last whole run of the table by ``make mutants`` left no row open. Of 63
+rows, 53 were killed, M28 and M34 were waived, and M04, M09, M13, M14, M21,
+M35, M52 and M56 are proved equivalent. M14, which changes the frame bits of a
+ledger answer, is proved in the ledger's formal harness on the invariants of
+the ledger proofs. ``dv/mutants/README.rst`` gives the draw, the kill rule,
+each proof with the facts it rests on, and the waivers.
 
 The mutants added these checks to the test plan:
 
