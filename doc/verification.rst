@@ -445,11 +445,11 @@ Every record is also checked against ``LOOP_CTRL``. The frame QP moves by at
 most ``qp_step`` from the previous model record of its slot (I frames apart
 from level 0's P frames). Records forced to ``qp_max`` and records taken by
 the initial rule (a level with no frame two or more frames earlier) are
-neither checked nor taken as references. The targets of one level in one
-HGOP lie within a ratio of (16 + b) / (16 - b) of each other, with b the
-target spread, which makes 3.0 here. The largest step and spread per level are printed, and
-each missed intra period is listed frame by frame with level, target, bits,
-frame QP, mean block QP and the record's sigma, xi1 and xi2.
+neither checked nor taken as references. The targets of one level in one HGOP
+lie within a ratio of (16 + b) / (16 - b) of each other, with b the target
+spread, which makes 3.0 here. The largest step and spread per level are
+printed, and each missed intra period is listed frame by frame with level,
+target, bits, frame QP, mean block QP and the record's sigma, xi1 and xi2.
 
 The figures below are from ``make test-top`` with the list seed 29. The step
 column gives the I frames first and then the levels from 0 up.
