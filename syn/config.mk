@@ -62,6 +62,15 @@ endif
 ifeq ($(DESIGN_NAME),mrc_fit_engine)
 export MAX_ROUTING_LAYER = M6
 endif
+# The register-file macro of mrc_fit has an M5 track 2 nm inside its pin edge
+# at the core size of the current RTL. The router took 127 of its pins up to M5
+# on that track, and each via reached within 23 nm of a supply rail of the
+# macro on M4, which left 311 violations along the pin edge. The macro is
+# moved so that the track runs 16 nm outside the edge instead (macro_place.tcl).
+ifeq ($(DESIGN_NAME),mrc_fit)
+export MACRO_PIN_TRACK_OFFSET = 0.016
+endif
+
 # The clock tree of mrc_fit matches the deep tree inside the engine, and its
 # input paths need more hold buffers than the flow's repair allows
 # (hold_repair.tcl).

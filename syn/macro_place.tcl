@@ -46,6 +46,20 @@ if {[llength $columns] > 2} {
   error "macro_place.tcl: [llength $macros] macros need [llength $columns] columns, and the core has room for two"
 }
 
+# PIN ACCESS
+# With MACRO_PIN_TRACK_OFFSET set, a column is moved toward the cells by less
+# than one M5 pitch, so that an M5 track runs that far outside the pin edge.
+# The supply rails of these macros start 48 nm inside that edge on M4, and a
+# via from a pin up to a track that runs just inside the edge reaches within
+# the M4 spacing of a rail, which the router cannot repair.
+set pin_track_offset ""
+set pin_tracks {}
+if {[info exists ::env(MACRO_PIN_TRACK_OFFSET)]} {
+  set pin_track_offset [expr {round($::env(MACRO_PIN_TRACK_OFFSET) * $dbu)}]
+  set pin_tracks [lsort -integer [[$block findTrackGrid \
+    [[ord::get_db_tech] findLayer M5]] getGridX]]
+}
+
 # PLACEMENT
 # Rows are 0.27 um high, so each column starts on a row boundary.
 set row_height [expr {round(0.27 * $dbu)}]
@@ -64,9 +78,28 @@ foreach column $columns side {right left} {
     if {$side eq "right"} {
       set x [expr {$core_right - [$master getWidth]}]
       set orientation R0
+      if {$pin_track_offset ne ""} {
+        set track [lindex $pin_tracks 0]
+        foreach position $pin_tracks {
+          if {$position > $x - $pin_track_offset} {
+            break
+          }
+          set track $position
+        }
+        set x [expr {$track + $pin_track_offset}]
+      }
     } else {
       set x $core_left
       set orientation MY
+      if {$pin_track_offset ne ""} {
+        set edge [expr {$x + [$master getWidth]}]
+        foreach position $pin_tracks {
+          if {$position >= $edge + $pin_track_offset} {
+            set x [expr {$position - $pin_track_offset - [$master getWidth]}]
+            break
+          }
+        }
+      }
     }
     place_macro -macro_name [$inst getName] -location [list [expr {double($x) / $dbu}] \
       [expr {double($y) / $dbu}]] -orientation $orientation
