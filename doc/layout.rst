@@ -79,19 +79,19 @@ limit we read on the cells of synthesis. ``mrc_arb`` is laid out at 16
 streams. ``mrc_ledger`` at one port and four streams still gives 42,366
 cells with its full pool of 384 entries, so its pool is cut to 256 entries,
 which keeps the logic of each entry and two of the three macros and gives
-33,216 cells.
+33,208 cells.
 
-``mrc_fit_engine`` is 49,883 cells flat (``make synth
-UNIT=mrc_fit_engine``), and ``mrc_fit`` holds it, so ``mrc_fit`` is 59,732
-cells even at four streams (``SYNTH_PARAMS=NUM_STREAMS=4``). Both are laid
-out whole at full size as a hierarchy of blocks instead:
+The engine and its two predictors come to 51,782 cells after synthesis (the
+sum of ``mrc_fit_engine``, ``mrc_fit_predict`` and ``mrc_fit_predict_mad`` in
+the table below), and ``mrc_fit`` holds the engine. Both are laid out whole at
+full size as a hierarchy of blocks instead:
 
 * The two ``mrc_fit_predict`` units are laid out first. Their flow also
   writes an abstract LEF and a timing model for each corner.
 * ``mrc_fit_engine`` is synthesized with both predictor instances kept as
   black boxes, one module for each width, and the abstract views stand for
-  them in its layout. What is left is 26,544 cells.
-* ``mrc_fit`` is synthesized with the engine as a black box (15,326
+  them in its layout. What is left is 28,048 cells.
+* ``mrc_fit`` is synthesized with the engine as a black box (15,152
   cells) and takes the engine's own abstract views in the same way.
 
 The parts of both are also laid out as units of their own, so that a
@@ -144,6 +144,19 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   macros routed clean in the same way (``make pnr-mrc_ledger
   PNR_PARAMS_mrc_ledger='NUM_PORTS=1 NUM_STREAMS=4'``, setup +350.0 and
   +736.0 ps, hold +49.5 and +26.9 ps at WC and BC, proved equal).
+* Pin edge of the macro in ``mrc_fit``. The supply rails of
+  ``fakeregfile_128x64`` start 48 nm inside its pin edge on M4. With the core
+  that the current RTL gives ``mrc_fit``, an M5 track ran 2 nm inside that
+  edge, and the router took 127 of the macro's pins up to M5 on it. Each such
+  via comes within 23 nm of a rail on M4, below the 24 nm spacing, and the
+  router left 311 violations along the pin edge (127 metal spacing, 76 shorts,
+  101 end-of-line and corner spacing on M4, 7 cut spacing on V4 and V5). For
+  ``mrc_fit`` only, ``MACRO_PIN_TRACK_OFFSET`` (0.016 um) makes
+  ``macro_place.tcl`` move the column toward the cells by less than one M5
+  pitch, so that the nearest M5 track runs 16 nm outside the pin edge. A via
+  on that track stays clear of the rails, and the unit routes without a
+  violation. The script finds that track from the core edge of each run, so
+  the setting holds when the core size changes.
 * Blocks. A block routes no higher than the layer of its supply pins, so
   that the unit that holds it can reach those pins with straps on the layer
   above. The predictors take the platform's supply grid for blocks, with pins
@@ -157,9 +170,9 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   the flow's hold repair stopped at its limit on buffers, and the routed unit
   missed hold by 194 ps (WC) and 58.5 ps (BC). A hook after clock tree
   synthesis (``syn/hold_repair.tcl``) repairs hold again with a higher limit.
-  The unit then carries about 14,000 hold buffers, which a layout of the
-  whole design, where these inputs come from registers on the same tree,
-  would not need.
+  The unit then carries about 16,700 hold buffers (5,144 from the flow's
+  repair and 11,571 from the hook), which a layout of the whole design, where
+  these inputs come from registers on the same tree, would not need.
 * Sign-off figures. A hook (``syn/signoff_report.tcl``) writes the worst
   setup and hold slack at each corner and the number of nets of two or more
   pins that have no wire.
@@ -167,9 +180,10 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
 Results
 -------
 
-The table is from ``make pnr`` on this branch with ``NUM_CORES=4``, which
-took 43 minutes (2,562 s) while the machine was shared with other jobs.
-Slack is the worst of the routed layout in ps.
+The table was measured by ``make pnr`` with ``NUM_CORES=4`` and printed by
+``make pnr-check``. ``mrc_fit`` was laid out again into the same build folder
+by ``make pnr-mrc_fit`` after its macro setting above, with the engine's
+layout of that run. Slack is the worst of the routed layout in ps.
 Cells are counted after synthesis, for ``mrc_fit_engine`` and ``mrc_fit``
 without their blocks.
 
@@ -186,11 +200,11 @@ without their blocks.
      - result
    * - ``mrc_blk``
      - full
-     - 30,439
-     - 314.6
-     - 924.3
-     - 46.1
-     - 30.5
+     - 30,628
+     - 319.1
+     - 927.7
+     - 39.7
+     - 29.4
      - pass
    * - ``mrc_ctx``
      - full, 14 macros
@@ -202,43 +216,43 @@ without their blocks.
      - pass
    * - ``mrc_ledger``
      - 1 port, 4 streams, 256 entries, 2 macros
-     - 33,216
-     - 401.1
-     - 805.9
-     - 34.1
-     - 29.1
+     - 33,208
+     - 410.3
+     - 851.9
+     - 44.6
+     - 30.5
      - pass
    * - ``mrc_regs``
      - full, 1 macro
-     - 38,693
-     - 851.3
-     - 999.5
-     - 41.5
-     - 13.9
+     - 39,154
+     - 835.6
+     - 952.4
+     - 35.1
+     - 16.4
      - pass
    * - ``mrc_arb``
      - 16 streams
-     - 35,437
-     - 352.8
-     - 710.0
-     - 40.5
-     - 21.0
+     - 35,301
+     - 366.3
+     - 714.5
+     - 21.4
+     - 24.5
      - pass
    * - ``mrc_alloc``
      - full
-     - 21,085
-     - 323.3
-     - 1119.2
+     - 22,747
+     - 432.4
+     - 1169.7
+     - 25.4
      - 32.6
-     - 33.4
      - pass
    * - ``mrc_fit_queue``
      - full, 1 macro
-     - 5,812
-     - 675.7
-     - 864.1
-     - 13.0
-     - 34.0
+     - 5,643
+     - 709.0
+     - 881.4
+     - 12.9
+     - 29.3
      - pass
    * - ``mrc_fit_average``
      - full
@@ -282,19 +296,19 @@ without their blocks.
      - pass
    * - ``mrc_fit_predict``
      - VOD width
-     - 13,559
-     - 425.4
-     - 1143.0
-     - 67.4
-     - 31.2
+     - 13,886
+     - 420.2
+     - 1532.5
+     - 65.3
+     - 31.4
      - pass
    * - ``mrc_fit_predict_mad``
      - MAD width
-     - 9,485
-     - 408.0
-     - 1158.0
-     - 66.9
-     - 30.9
+     - 9,848
+     - 406.3
+     - 1522.9
+     - 60.8
+     - 28.1
      - pass
    * - ``mrc_fit_ratio``
      - full
@@ -322,19 +336,19 @@ without their blocks.
      - pass
    * - ``mrc_fit_engine``
      - full, 2 blocks, 2 macros
-     - 26,544
-     - 225.9
-     - 1415.2
-     - 63.1
-     - 26.7
+     - 28,048
+     - 251.2
+     - 1088.6
+     - 64.2
+     - 23.5
      - pass
    * - ``mrc_fit``
      - full, 1 block, 1 macro
-     - 15,326
-     - 593.1
-     - 1253.5
-     - 55.7
-     - 33.2
+     - 15,152
+     - 321.6
+     - 1124.2
+     - 38.0
+     - 31.9
      - pass
 
 Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,
@@ -351,7 +365,8 @@ Known limits
   boundary are signed off with the model's figures only.
 * ``mrc_fit_engine`` and ``mrc_fit`` hold more than 40,000 cells after
   routing (tap cells and buffers of the layout included), though each
-  synthesizes to far fewer. ``mrc_fit`` owes most of its count to the hold
+  synthesizes to far fewer (44,550 and 45,413 cells after routing in
+  ``make pnr-check``). About 16,700 of the cells of ``mrc_fit`` are the hold
   buffers described under Settings.
 * The ledger is laid out with 256 of its 384 pool entries, so its third
   macro and a third of its entries are signed off only by the run named
