@@ -8,7 +8,8 @@ the stock OpenROAD-flow-scripts flow on ASAP7 at 384 MHz (2,604 ps) with
 ``syn/config.mk`` and ``syn/constraints.sdc``, and its routed netlist is
 proved equal to its RTL at the same parameters. ``syn/check_layout.py`` then
 reads the reports of every unit and prints the table below. ``make pnr-UNIT``
-runs one unit, and ``tools/README.rst`` says which tool runs each step.
+runs one unit, after the units that it holds as blocks, and
+``tools/README.rst`` says which tool runs each step.
 
 A unit passes when every net is routed, the router leaves no violation, no
 setup or hold slack is negative at the slow (WC) or fast (BC) corner, and the
@@ -182,7 +183,8 @@ Results
 
 The table was measured by ``make pnr`` with ``NUM_CORES=4`` and printed by
 ``make pnr-check``. ``mrc_fit`` was laid out again into the same build folder
-by ``make pnr-mrc_fit`` after its macro setting above, with the engine's
+after its macro setting above, by ``make pnr-mrc_fit`` with the engine and
+predictor units held back (make's ``-o`` for each), so it took the engine's
 layout of that run. Slack is the worst of the routed layout in ps.
 Cells are counted after synthesis, for ``mrc_fit_engine`` and ``mrc_fit``
 without their blocks.
