@@ -1,7 +1,7 @@
 Layout
 ======
 
-The whole design synthesizes to about 477,000 cells (``make synth``), far
+The whole design synthesizes to 557,118 cells (``make synth``), far
 past the 40,000 cells that one layout may hold, so ``make pnr`` lays it out
 as units. Each unit is synthesized from ``rtl/mrc.f``, placed and routed by
 the stock OpenROAD-flow-scripts flow on ASAP7 at 384 MHz (2,604 ps) with
@@ -77,8 +77,9 @@ Units
 
 Two units are reduced because they are past 40,000 cells at full size, a
 limit we read on the cells of synthesis. ``mrc_arb`` is laid out at 16
-streams. ``mrc_ledger`` at one port and four streams still gives 42,366
-cells with its full pool of 384 entries, so its pool is cut to 256 entries,
+streams. ``mrc_ledger`` at one port and four streams still gave 42,366
+cells with its full pool of 384 entries on the RTL before the loop limits,
+so its pool is cut to 256 entries,
 which keeps the logic of each entry and two of the three macros and gives
 33,208 cells.
 
@@ -169,7 +170,8 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   balanced with the tree inside the engine, while its inputs arrive 130 ps
   after the clock edge at the port. Some 2,300 input paths then missed hold,
   the flow's hold repair stopped at its limit on buffers, and the routed unit
-  missed hold by 194 ps (WC) and 58.5 ps (BC). A hook after clock tree
+  missed hold by 194 ps (WC) and 58.5 ps (BC) on the RTL before the loop
+  limits. A hook after clock tree
   synthesis (``syn/hold_repair.tcl``) repairs hold again with a higher limit.
   The unit then carries about 16,700 hold buffers (5,144 from the flow's
   repair and 11,571 from the hook), which a layout of the whole design, where
