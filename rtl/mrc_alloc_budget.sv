@@ -225,6 +225,7 @@ module mrc_alloc_budget
   // FRAME TARGET
   logic signed [BUDGET_W-1:0] record_remaining;
   logic [LEFT_W-1:0] level_left;
+  logic [TARGET_W-1:0] level_even;  // Tmid of the level
   logic level_seeded;
   logic [SENS_W-1:0] level_sens_avg;
   logic [LEFT_W-1:0] frames_left;
@@ -255,12 +256,14 @@ module mrc_alloc_budget
     level_left       = '0;
     level_seeded     = 1'b0;
     level_sens_avg   = '0;
+    level_even       = '0;
     for (int l = 0; l < NUM_LEVELS; l++) begin
       if (level_q == LEVEL_W'(l)) begin
         record_remaining = remaining_q[l];
         level_left       = lo_q.left[l];
         level_seeded     = lo_q.seeded[l];
         level_sens_avg   = lo_q.sens_avg[l];
+        level_even       = even[l];
       end
     end
   end
@@ -349,21 +352,11 @@ module mrc_alloc_budget
   // TARGET BOUND
   // T = min(clamp(Tr, M - e, M + e), 2^31 - 1) with e = (M * b) >> 4. Tr is
   // saturated first, which gives the same T because M - e <= 2^31 - 1.
-  logic [TARGET_W-1:0] level_even;
   logic [SPREAD_PRODUCT_W-1:0] spread_product;
   logic [TARGET_W-1:0] spread_q;  // e
   logic [TARGET_W:0] bound_sum;
   logic [TARGET_W-1:0] bound_low_q;
   logic [TARGET_W-1:0] bound_high_q;
-
-  always_comb begin
-    level_even = '0;
-    for (int l = 0; l < NUM_LEVELS; l++) begin
-      if (level_q == LEVEL_W'(l)) begin
-        level_even = even[l];
-      end
-    end
-  end
 
   assign spread_product = SPREAD_PRODUCT_W'(level_even) * SPREAD_PRODUCT_W'(target_spread);
   assign bound_sum = {1'b0, level_even} + {1'b0, spread_q};
