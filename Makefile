@@ -8,6 +8,8 @@ UNIT ?= $(TOP)
 RTL_LIST := rtl/mrc.f
 MACRO_LIST := dv/macros.f
 MACRO_NAMES := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+MD_TOP := mrc_md_top
+MD_RTL_LIST := rtl/mrc_md.f
 
 # TESTBENCH
 TB_TOP := tb
@@ -18,7 +20,14 @@ KNOWN_ISSUES := dv/tests/known_issues
 UNIT_TB_TOP := mrc_leaf_tb
 UNIT_TB_LIST := dv/tests/unit/unit.f
 UNIT_TEST_LIST := dv/tests/unit/list
-BENCHES := blk sqrt div fit
+MD_TB_TOP := mrc_md_tb
+MD_TB_LIST := dv/md_tb.f
+MD_MODEL_LIST := dv/md_model.list
+MD_TEST_LIST := dv/tests/md_list
+MD_KNOWN_ISSUES := dv/tests/md_known_issues
+BENCHES := blk sqrt div fit md_lane
+# C sources of a testbench of dv/unit that calls a model
+BENCH_C_md_lane := dv/model/mrc_md_model.c
 RUN_TESTS := python3 dv/run_tests.py
 TEST_TIMEOUT ?= 1800
 
@@ -55,7 +64,7 @@ MODEL_CFLAGS := -O2 -fPIC
 
 include tools/tools.mk
 
-.PHONY: help lint lint-verilator lint-slang test test-model test-unit test-bench test-top \
+.PHONY: help lint lint-verilator lint-slang test test-model test-unit test-bench test-top test-md-top \
   test-verilator test-verilator-unit test-verilator-top coverage elab synth gates mutants formal \
   formal-arb formal-ledger times clean
 
@@ -89,15 +98,17 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_LIST) -f $(MACRO_LIST) \
 	  --top-module $(TOP)
+	verilator --lint-only -Wall lint/verilator.vlt -f $(MD_RTL_LIST) --top-module $(MD_TOP)
 
 lint-slang:
 	slang -Wextra -Werror -f lint/slang.f -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP)
+	slang -Wextra -Werror -f lint/slang.f -f $(MD_RTL_LIST) --top $(MD_TOP)
 
 # SIMULATION
 # Each suite builds once, then runs every listed test from that build.
 model_sources = $(shell cat $(MODEL_LIST))
 
-test: test-top test-model test-unit test-bench
+test: test-top test-md-top test-model test-unit test-bench
 
 # The reference model's own self-test, built as C and as C++.
 test-model:
@@ -120,8 +131,8 @@ test-bench: $(bench_targets)
 $(bench_targets): test-bench-%:
 	$(RUN_TESTS) --suite $* --list dv/unit/$*/list --known-issues dv/unit/$*/known_issues \
 	  --logs $(BUILD_DIR)/test/$* --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --build "$(call sim_build,dv/unit/$*/$*.f,mrc_$*_tb,)" \
-	  --run "$(call sim_run,dv/unit/$*/$*.f,mrc_$*_tb,)"
+	  --build "$(call sim_build,dv/unit/$*/$*.f,mrc_$*_tb,$(BENCH_C_$*))" \
+	  --run "$(call sim_run,dv/unit/$*/$*.f,mrc_$*_tb,$(BENCH_C_$*))"
 
 test-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	$(RUN_TESTS) --suite top --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) \
@@ -129,6 +140,16 @@ test-top: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	  --plusarg-option "+random_start=$(SIM_RANDOM_START)" \
 	  --build "$(call sim_build,$(TB_LIST),$(TB_TOP),$(model_sources))" \
 	  --run "$(call sim_run,$(TB_LIST),$(TB_TOP),$(model_sources))"
+
+# The mode-decision engine's top-level tests against its own model.
+md_model_sources = $(shell cat $(MD_MODEL_LIST))
+
+test-md-top: $(MD_TB_LIST) $(MD_MODEL_LIST) $(MD_TEST_LIST)
+	$(RUN_TESTS) --suite md-top --list $(MD_TEST_LIST) --known-issues $(MD_KNOWN_ISSUES) \
+	  --logs $(BUILD_DIR)/test/md-top --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --plusarg-option "+random_start=$(MD_SIM_RANDOM_START)" \
+	  --build "$(call sim_build,$(MD_TB_LIST),$(MD_TB_TOP),$(md_model_sources))" \
+	  --run "$(call sim_run,$(MD_TB_LIST),$(MD_TB_TOP),$(md_model_sources))"
 
 # VERILATOR
 # The C model is compiled as C on its own, because Verilator would compile a
@@ -206,6 +227,8 @@ coverage: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 elab:
 	mkdir -p $(BUILD_DIR)/elab
 	$(call synth_lint,$(RTL_LIST),$(TOP)) 2>&1 | tee $(BUILD_DIR)/elab/elab.log; \
+	  exit $${PIPESTATUS[0]}
+	$(call synth_lint,$(MD_RTL_LIST),$(MD_TOP)) 2>&1 | tee $(BUILD_DIR)/elab/elab_md.log; \
 	  exit $${PIPESTATUS[0]}
 
 synth:
