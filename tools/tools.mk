@@ -30,6 +30,7 @@ sim_run = poppy sim $(SIM_FLAGS) -f $(1) $(call sim_load,$(2),$(3)) --top $(2) -
 # Tests with +random_start begin with every state element of the design at a
 # random value drawn from the test's seed.
 SIM_RANDOM_START := --two-state=random:{seed} --two-state-module $(TOP)
+MD_SIM_RANDOM_START := --two-state=random:{seed} --two-state-module $(MD_TOP)
 
 # SYNTHESIS LINT
 # Macro models are trusted and stay black boxes.
