@@ -69,15 +69,15 @@ include tools/tools.mk
   formal-arb formal-ledger times clean
 
 help:
-	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST), top $(TOP)"
+	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST) and $(MD_RTL_LIST)"
 	@echo "make test            the model self-test, unit tests, the testbenches of dv/unit"
-	@echo "                     and top-level tests in the simulator"
+	@echo "                     and the top-level tests of both engines in the simulator"
 	@echo "make test-verilator  the same tests built with Verilator"
 	@echo "make coverage        line and branch coverage of the RTL and the test plan's"
 	@echo "                     cover points over the top-level list, built with Verilator"
-	@echo "make elab            synthesis lint of $(RTL_LIST): no latches, loops,"
+	@echo "make elab            synthesis lint of both tops: no latches, loops,"
 	@echo "                     undriven or multiply driven nets"
-	@echo "make synth           synthesis of $(TOP) at the ASAP7 slow corner"
+	@echo "make synth           synthesis of $(TOP) and $(MD_TOP) at the ASAP7 slow corner"
 	@echo "make synth UNIT=m    synthesis of one module alone, with the same SDC"
 	@echo "                     (SYNTH_PARAMS='NAME=VALUE ...' sets its parameters)"
 	@echo "make pnr             each unit synthesized, placed and routed at both corners,"
@@ -231,10 +231,17 @@ elab:
 	$(call synth_lint,$(MD_RTL_LIST),$(MD_TOP)) 2>&1 | tee $(BUILD_DIR)/elab/elab_md.log; \
 	  exit $${PIPESTATUS[0]}
 
-synth:
-	mkdir -p $(BUILD_DIR)/synth/$(UNIT)
-	$(call synth_run,$(RTL_LIST),$(UNIT),$(BUILD_DIR)/synth/$(UNIT)) 2>&1 \
-	  | tee $(BUILD_DIR)/synth/$(UNIT)/synth.log; exit $${PIPESTATUS[0]}
+# Without UNIT on the command line both tops are synthesized. A module of the
+# mode-decision engine is read from its own file list.
+SYNTH_UNITS := $(if $(filter command line,$(origin UNIT)),$(UNIT),$(TOP) $(MD_TOP))
+synth_list = $(if $(filter mrc_md_%,$(1)),$(MD_RTL_LIST),$(RTL_LIST))
+
+synth: $(addprefix synth-,$(SYNTH_UNITS))
+
+synth-%:
+	mkdir -p $(BUILD_DIR)/synth/$*
+	$(call synth_run,$(call synth_list,$*),$*,$(BUILD_DIR)/synth/$*) 2>&1 \
+	  | tee $(BUILD_DIR)/synth/$*/synth.log; exit $${PIPESTATUS[0]}
 
 # LAYOUT
 # The design is past the size of one layout, so each unit is laid out alone from
