@@ -45,7 +45,7 @@ SYNTH_THREADS ?= 4
 
 # $(call synth_run,FILE_LIST,TOP,OUT_DIR)
 synth_run = gatesyn tools/synth.tcl top=$(2) files=$(1) out=$(3) sdc=$(SDC) \
-  full=$(if $(filter $(TOP),$(2)),1,0) threads=$(SYNTH_THREADS) \
+  full=$(if $(filter $(TOP) $(MD_TOP),$(2)),1,0) threads=$(SYNTH_THREADS) \
   $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),lib=$(lib)) \
   $(foreach cell,$(DONT_USE),'dont_use=$(cell)') \
   $(foreach parameter,$(SYNTH_PARAMS),'parameter=$(parameter)')
