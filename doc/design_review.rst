@@ -493,3 +493,57 @@ faults found, and the ambiguities whose two readings gave different numbers.
      - ambiguity
      - it does not (as the second fault)
      - as the second fault
+
+Mode-decision engine plan review
+--------------------------------
+
+The mode-decision engine's plan was reviewed before its specification and RTL
+by one reviewer who had only the requirements and the plan. The fixes are in
+the engine's interface specification. Tests named here are cases of
+``dv/tests/md_list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - stream 3 alone on bank 0 commits to bank 1, and the first block of its
+       next frame applies the commit while the last candidate of the previous
+       block has not yet made its rate lookups; a table write to bank 0 is
+       accepted and that candidate is rated with a mix of old and new entries
+     - high
+     - a block holds its bank from its first beat until 16 cycles after its
+       closing beat, and a table write to a bank in use is refused
+     - ``md_bank_drain`` (writes swept across the end of the hold)
+   * - stream 7 stops sending while on bank 0 with a commit to bank 1
+       pending, every other stream is on bank 1, both banks are in use and
+       every table write is refused for good
+     - high
+     - enable and disable act at once, a disable applies the pending commit,
+       and the port is written only while the stream is disabled
+     - ``md_stuck_bank``
+   * - a block tagged stream 5, frame 0 arrives on the wrong port while
+       stream 5 is in frame 10 with a commit pending, applies the commit in
+       mid-frame and resets the frame tracking
+     - medium
+     - only a block whose header passes every check updates the frame index
+       or applies a commit
+     - ``md_commit_frames`` (wrong-port and bad-header blocks with a commit
+       pending), ``md_isolation``
+   * - blocks of eight candidates take 96 cycles at one beat per cycle, so a
+       port carries 4.0 M blocks/s against a pipeline's 7.8 M
+     - medium
+     - the target is one beat per cycle, 32 M candidates/s per port, and the
+       specification says that blocks of more candidates are served at the
+       same beat rate
+     - ``full_load`` (four candidates), ``one_and_eight`` (beat rate
+       measured)
+   * - a merge candidate with a few levels of magnitude 1 is charged its
+       coded residual, and an intra candidate wins where skip should
+     - medium
+     - a skip kind whose levels are forced to zero, whose distortion is the
+       sum of its squared residual and whose rate is its side bits alone
+     - ``skip_vs_coded``
