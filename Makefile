@@ -346,12 +346,13 @@ MUTANT_TIMEOUT ?= 600
 MUTANT_ROWS ?=
 mutant_suite = --suite $(1) "$(call sim_build,$(2),$(3),$(4))" "$(call sim_run,$(2),$(3),$(4))"
 
-mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
+mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST) $(MD_TB_LIST) $(MD_MODEL_LIST) $(MD_TEST_LIST)
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(MUTANT_ROWS),--only $(MUTANT_ROWS)) \
 	  --plusarg-option "+random_start=$(SIM_RANDOM_START)" \
 	  $(call mutant_suite,top,$(TB_LIST),$(TB_TOP),$(model_sources)) \
-	  $(foreach bench,$(BENCHES),$(call mutant_suite,$(bench),dv/unit/$(bench)/$(bench).f,mrc_$(bench)_tb,))
+	  $(call mutant_suite,md-top,$(MD_TB_LIST),$(MD_TB_TOP),$(md_model_sources)) \
+	  $(foreach bench,$(BENCHES),$(call mutant_suite,$(bench),dv/unit/$(bench)/$(bench).f,mrc_$(bench)_tb,$(BENCH_C_$(bench))))
 
 # FORMAL
 # SymbiYosys resolves the files of a proof from the working directory, so

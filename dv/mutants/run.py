@@ -111,13 +111,21 @@ def fill(template, test, seed, plusargs, options):
     return words
 
 
-def resolve(test, suites, top_tests):
+def resolve(test, suites, top_tests, md_tests):
     """Suite, test name, seed and plusargs of a test column entry."""
     if test.startswith("unit/"):
         name = test.split("/", 1)[1]
         if name not in suites:
             raise RowError(f"no unit testbench {name}")
         return name, name, UNIT_SEED, ()
+    if test.startswith("md/"):
+        name = test.split("/", 1)[1]
+        if "md-top" not in suites:
+            raise RowError("no mode-decision testbench given")
+        if name not in md_tests:
+            raise RowError(f"test {name} is not in the mode-decision test list")
+        seed, plusargs = md_tests[name]
+        return "md-top", name, seed, tuple(plusargs)
     if "top" not in suites:
         raise RowError("no top-level testbench given")
     if test not in top_tests:
@@ -216,6 +224,7 @@ def main():
     parser = argparse.ArgumentParser(description="Run every row of the mutant table.")
     parser.add_argument("--table", type=pathlib.Path, default=ROOT / "dv/mutants/mutants.tsv")
     parser.add_argument("--list", type=pathlib.Path, default=ROOT / "dv/tests/list")
+    parser.add_argument("--md-list", type=pathlib.Path, default=ROOT / "dv/tests/md_list")
     parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build/mutants")
     parser.add_argument("--suite", action="append", default=[], nargs=3,
                         metavar=("NAME", "BUILD", "RUN"),
@@ -235,6 +244,7 @@ def main():
     suites = {name: (build, run) for name, build, run in args.suite}
     options = dict(item.partition("=")[::2] for item in args.plusarg_option)
     top_tests = {name: (seed, plusargs) for name, seed, plusargs in read_test_list(args.list)}
+    md_tests = {name: (seed, plusargs) for name, seed, plusargs in read_test_list(args.md_list)}
     rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
     if not rows:
         print("mutants: FAIL: no rows to run")
@@ -249,7 +259,7 @@ def main():
         try:
             if not test:
                 raise RowError("no test named")
-            plans[row["id"]] = resolve(test, suites, top_tests)
+            plans[row["id"]] = resolve(test, suites, top_tests, md_tests)
         except RowError as error:
             problems[row["id"]] = str(error)
 
