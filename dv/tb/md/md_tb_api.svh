@@ -296,6 +296,7 @@ function automatic void md_measure_start(bit full_rate = 1'b0);
     rate_stalls[p] = 0;
     rate_first[p] = -1;
     rate_last[p] = -1;
+    rate_ready_low[p] = 0;
   end
   rate_window = 1'b1;
   rate_required = full_rate;
@@ -325,6 +326,17 @@ function automatic real md_min_rate();
       lowest = real'(rate_accepted[p]) / rate_offered[p];
   end
   return lowest;
+endfunction
+
+// With noise on, every input asks for a transfer with random payloads while the engine is in
+// reset.
+function automatic void md_set_reset_noise(bit on);
+  reset_noise = on;
+endfunction
+
+// Clock edges after which the test fails and ends.
+function automatic void md_set_watchdog(longint edges);
+  watchdog_edges = edges;
 endfunction
 
 // REPORTING
