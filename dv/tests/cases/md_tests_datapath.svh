@@ -86,7 +86,7 @@ endtask
 // Every port sends four-candidate blocks back to back with its decision port ready, so the
 // engine must take one beat a cycle on each.
 task automatic md_test_full_load();
-  localparam int BLOCKS = 96;  // per port
+  localparam int BLOCKS = 640;  // per port
   int next_block[NUM_STREAMS];
   int stream;
   md_block_t b;
@@ -100,7 +100,7 @@ task automatic md_test_full_load();
   for (int n = 0; n < BLOCKS; n++) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       stream = p + NUM_PORTS * (n % (NUM_STREAMS / NUM_PORTS));
-      b = md_random_block(stream, n / 16, next_block[stream]++, $urandom_range(51), 4);
+      b = md_random_block(stream, n / 64, next_block[stream]++, $urandom_range(51), 4);
       md_send(p, b);
     end
   end
@@ -118,9 +118,9 @@ task automatic md_test_one_and_eight();
   md_wait_idle();
 
   md_measure_start(1'b1);
-  for (int n = 0; n < 64; n++) begin
+  for (int n = 0; n < 256; n++) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      b = md_random_block(p + NUM_PORTS * (n % 2), n / 8, n, $urandom_range(51), 1);
+      b = md_random_block(p + NUM_PORTS * (n % 2), n / 32, n, $urandom_range(51), 1);
       md_send(p, b);
     end
   end
@@ -131,9 +131,9 @@ task automatic md_test_one_and_eight();
   md_expect_full_rate("one-candidate blocks");
 
   md_measure_start(1'b1);
-  for (int n = 0; n < 10; n++) begin
+  for (int n = 0; n < 40; n++) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      b = md_random_block(p + NUM_PORTS * (n % 2), 10 + n / 4, 100 + n, $urandom_range(51), 8);
+      b = md_random_block(p + NUM_PORTS * (n % 2), 10 + n / 8, 1000 + n, $urandom_range(51), 8);
       md_send(p, b);
     end
   end
@@ -142,7 +142,7 @@ task automatic md_test_one_and_eight();
   md_wait_idle();
   $display("eight-candidate blocks:");
   md_expect_full_rate("eight-candidate blocks");
-  md_expect_ok(NUM_PORTS * 74, "one_and_eight");
+  md_expect_ok(NUM_PORTS * 296, "one_and_eight");
 endtask
 
 // QP SWEEP
@@ -162,15 +162,17 @@ task automatic md_test_qp_sweep();
   cfg.cb_offset = -12;
   cfg.cr_offset = 12;
   md_stream_setup(3, 3, cfg);
-  for (int qp = 0; qp <= 51; qp++) begin
-    for (int s = 0; s < 4; s++) begin
-      b = md_random_block(s, qp / 8, qp, qp, 1 + (qp + s) % 3);
-      b.level = (qp + s) % 5;
-      md_send(s, b);
+  for (int pass = 0; pass < 6; pass++) begin
+    for (int qp = 0; qp <= 51; qp++) begin
+      for (int s = 0; s < 4; s++) begin
+        b = md_random_block(s, pass * 8 + qp / 8, 64 * pass + qp, qp, 1 + (qp + s + pass) % 4);
+        b.level = (qp + s + pass) % 5;
+        md_send(s, b);
+      end
     end
   end
   md_wait_idle();
-  md_expect_ok(52 * 4, "qp_sweep");
+  md_expect_ok(6 * 52 * 4, "qp_sweep");
 endtask
 
 // SKIP AGAINST CODED
@@ -185,10 +187,10 @@ task automatic md_test_skip_vs_coded();
   md_stream_default(0, 0);
   md_stream_default(1, 1);
   md_record(1'b1);
-  for (int qp = 0; qp <= 51; qp += 3) begin
+  for (int qp = 0; qp <= 51; qp++) begin
     for (int order = 0; order < 2; order++) begin
       b = md_block(order, qp / 12, qp, qp, 2);
-      b.amplitude = 20;
+      b.amplitude = 8 + 4 * (qp % 4);
       b.kind[0] = order == 0 ? MD_KIND_INTER : MD_KIND_SKIP;
       b.kind[1] = order == 0 ? MD_KIND_SKIP : MD_KIND_INTER;
       b.side[0] = 32;
@@ -212,7 +214,7 @@ task automatic md_test_skip_vs_coded();
   if (coded_wins == 0 || skip_wins == 0)
     md_fail($sformatf("skip against coded: coded won %0d and skip %0d, both outcomes are expected",
                       coded_wins, skip_wins));
-  md_expect_ok(2 * 18, "skip_vs_coded");
+  md_expect_ok(2 * 52, "skip_vs_coded");
 endtask
 
 // IDENTICAL CANDIDATES
@@ -224,8 +226,14 @@ task automatic md_test_identical_candidates();
   md_stream_default(0, 0);
   md_stream_default(1, 1);
   md_record(1'b1);
-  for (int n = 0; n < 28; n++) begin
+  for (int n = 0; n < 112; n++) begin
     b = md_random_block(n % 2, 0, n, 4 + (n * 7) % 48, 2 + n % 7);
+    if (n % 4 == 1) begin
+      b.samples = new[12 * 8 * 32];
+      for (int i = 0; i < 12 * 32; i++) b.samples[i] = $urandom_range(511) - 256;
+      for (int i = 12 * 32; i < b.samples.size(); i++) b.samples[i] = b.samples[i % (12 * 32)];
+      b.residual[0] = MD_RES_EXPLICIT;
+    end
     if (n % 4 == 3) begin
       b.kind[0] = md_random_kind();
       for (int k = 2; k < 8; k++) begin
@@ -254,7 +262,7 @@ task automatic md_test_identical_candidates();
                         records[i].block, records[i].best, copies_from[records[i].block]));
     end
   end
-  md_expect_ok(28, "identical_candidates");
+  md_expect_ok(112, "identical_candidates");
 endtask
 
 // DECISION BACKPRESSURE
@@ -272,10 +280,10 @@ task automatic md_test_backpressure();
     md_set_beat_gaps(p, 5 * p);
   end
   sent = 0;
-  for (int n = 0; n < 60; n++) begin
+  for (int n = 0; n < 400; n++) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       count = (n % 5 == 0) ? 1 + $urandom_range(7) : 1;
-      b = md_random_block(p + NUM_PORTS * (n % 2), n / 15, n, $urandom_range(51), count);
+      b = md_random_block(p + NUM_PORTS * (n % 2), n / 40, n, $urandom_range(51), count);
       md_send(p, b);
       sent++;
     end
@@ -305,11 +313,11 @@ task automatic md_test_random_init();
     md_apb_read(md_stream_reg(s, MD_OFFSET_ACTIVE + 4 * (s % 5)), data);
   end
   for (int s = 0; s < 4; s++) md_stream_default(s, s);
-  for (int n = 0; n < 6; n++) begin
-    for (int p = 0; p < NUM_PORTS; p++) md_send(p, md_random_block(p, 0, n, $urandom_range(51), 1 + n % 4));
+  for (int n = 0; n < 40; n++) begin
+    for (int p = 0; p < NUM_PORTS; p++) md_send(p, md_random_block(p, n / 10, n, $urandom_range(51), 1 + n % 8));
   end
   md_wait_idle();
-  md_expect_ok(6 * NUM_PORTS, "random_init");
+  md_expect_ok(40 * NUM_PORTS, "random_init");
 endtask
 
 // RESET IN THE MIDDLE OF BLOCKS
@@ -321,7 +329,7 @@ task automatic md_test_reset_mid_block();
   int id;
   md_apb_t result;
   longint start_count;
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < 6; round++) begin
     for (int s = 0; s < 8; s++) md_stream_setup(s, s % NUM_PORTS, md_random_cfg());
     md_wait_idle();
     for (int n = 0; n < 4; n++) begin
@@ -329,7 +337,7 @@ task automatic md_test_reset_mid_block();
         md_send(p, md_random_block(p + NUM_PORTS * (n % 2), round, n, $urandom_range(51), 4));
       end
     end
-    md_wait_cycles(30 + 37 * round);
+    md_wait_cycles(30 + 29 * round);
     void'(md_apb_post(1'b1, md_stream_reg(5, MD_OFFSET_LAMBDA01), 32'h0123_0456));
     md_wait_cycles(1);
     start_count = decisions_checked;
@@ -339,10 +347,10 @@ task automatic md_test_reset_mid_block();
       if (port_queue[p].size() != 0 || pending[p].size() != 0)
         md_fail($sformatf("reset: port %0d still holds queued blocks or expectations", p));
     end
-    md_wait_cycles(3 + round);
+    md_wait_cycles(3 + round % 3);
 
     // queued during reset, so the access's setup phase and the first beats fall in cycle 0
-    if (round == 1) id = md_apb_post(1'b1, md_stream_reg(0, MD_OFFSET_CTRL), MD_CTRL_ENABLE, 'hF, 1);
+    if (round % 2 == 1) id = md_apb_post(1'b1, md_stream_reg(0, MD_OFFSET_CTRL), MD_CTRL_ENABLE, 'hF, 1);
     else id = md_apb_post(1'b0, md_stream_reg(round, MD_OFFSET_CTRL), 0, 'hF, 1);
     for (int p = 0; p < NUM_PORTS; p++) md_send(p, md_random_block(p, 0, 1000 + p, 30, 1 + p));
     md_reset_release();
