@@ -258,6 +258,7 @@ function automatic void observe_beats(int p, longint ended);
   end
 
   accepted = pipe_md_beat_valid[p] && md_pipe_beat_ready[p] === 1'b1;
+  if (pipe_md_beat_valid[p]) beats_offered[p]++;
   if (rate_window && pipe_md_beat_valid[p]) begin
     rate_offered[p]++;
     if (accepted) begin
@@ -284,6 +285,7 @@ function automatic void observe_beats(int p, longint ended);
              int'(beat.header.level), int'(beat.header.count), int'(beat.kind), int'(beat.side),
              residual);
     beats_accepted++;
+    port_accepted_total[p]++;
     port_offer[p] = 1'b0;
     port_beat[p]++;
     if (port_beat[p] >= md_block_beats(port_block[p])) port_busy[p] = 1'b0;
@@ -623,6 +625,12 @@ task automatic md_finish();
            status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
            status_seen[5], status_seen[6]);
   $display("ready rule checks %0d, irq checks %0d", ready_checked, irq_checked);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (beats_offered[p] == 0) continue;
+    $display("port %0d beats accepted in %0.3f of the cycles offered (%0d of %0d), whole test",
+             p, real'(port_accepted_total[p]) / beats_offered[p], port_accepted_total[p],
+             beats_offered[p]);
+  end
   for (int p = 0; p < NUM_PORTS; p++) begin
     if (latency_count[p] == 0) continue;
     if (latency_max[p] > worst) worst = latency_max[p];

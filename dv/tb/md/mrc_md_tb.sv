@@ -134,6 +134,8 @@ module mrc_md_tb #(
   longint rate_first[NUM_PORTS];
   longint rate_last[NUM_PORTS];
   longint rate_ready_low[NUM_PORTS];  // decision ready low cycles in the window
+  longint beats_offered[NUM_PORTS];  // cycles with valid high out of reset
+  longint port_accepted_total[NUM_PORTS];
   longint credit_empty_cycles[NUM_PORTS];  // cycles that began with no credit free
   bit record_on;
   md_dec_t records[$];
