@@ -1,3 +1,664 @@
+import "DPI-C" function longint mdm_lambda(input int factor, input int qp);
+
+// SHARED STEPS
+function automatic void control_check(bit condition, string text);
+  if (!condition) md_fail(text);
+endfunction
+
+// QP and level of a control block follow from its place, so the checks can find them again.
+function automatic int control_qp(int stream, int frame, int block);
+  return 22 + (stream * 5 + frame * 3 + block * 7) % 19;
+endfunction
+
+function automatic int control_level(int stream, int frame, int block);
+  return (stream + frame + block) % 5;
+endfunction
+
+// A legal block with intra, inter and skip candidates and side bits large enough that the
+// lambda term of the winner's cost tells two lambda factors apart.
+function automatic md_block_t control_block(int stream, int frame, int block, int count);
+  md_block_t b;
+  b = md_block(stream, frame, block, control_qp(stream, frame, block), count,
+               control_level(stream, frame, block));
+  for (int k = 0; k < 8; k++) begin
+    b.kind[k] = (k + block) % 3 == 2 ? MD_KIND_SKIP : ((k + frame) % 2 ? MD_KIND_INTER : MD_KIND_INTRA);
+    b.side[k] = 16 * (24 + 9 * ((k + stream) % 5));
+    b.residual[k] = (k + block) % 4 == 3 ? MD_RES_EDGES : MD_RES_RANDOM;
+  end
+  b.amplitude = 96;
+  return b;
+endfunction
+
+// Configurations whose lambda factors, chroma offsets and rounding all differ by salt.
+function automatic md_cfg_t control_cfg(int salt, int bank);
+  md_cfg_t cfg;
+  foreach (cfg.lambda[level]) cfg.lambda[level] = 60 + ((salt * 7 + level * 3) % 11) * 360;
+  cfg.cb_offset = (salt * 5) % 25 - 12;
+  cfg.cr_offset = 12 - (salt * 3) % 25;
+  cfg.bank = bank;
+  cfg.intra_round = (40 + salt * 97) % 512;
+  cfg.inter_round = (300 + salt * 61) % 512;
+  return cfg;
+endfunction
+
+function automatic int control_cfg_word(md_cfg_t cfg, int word);
+  case (word)
+    0: return (cfg.lambda[0] & 'hFFF) | ((cfg.lambda[1] & 'hFFF) << 16);
+    1: return (cfg.lambda[2] & 'hFFF) | ((cfg.lambda[3] & 'hFFF) << 16);
+    2: return cfg.lambda[4] & 'hFFF;
+    3: return (cfg.cb_offset & 'h1F) | ((cfg.cr_offset & 'h1F) << 8) | ((cfg.bank & 1) << 16);
+    default: return (cfg.intra_round & 'h1FF) | ((cfg.inter_round & 'h1FF) << 16);
+  endcase
+endfunction
+
+// A rate set unlike the reset one, so that a block rated from the wrong bank shows.
+function automatic md_rate_set_t control_rate_set(int salt);
+  md_rate_set_t set;
+  set.cbf0 = 3 + salt % 7;
+  set.cbf1 = 40 + salt % 13;
+  for (int i = 0; i < 16; i++) begin
+    set.last[i] = (30 + 11 * i + salt) % 256;
+    set.sig[i] = (9 + 5 * i + 3 * salt) % 256;
+    set.zero[i] = (2 + 3 * i + salt) % 64;
+    set.mag[i] = (24 + 9 * i + 7 * salt) % 256;
+  end
+  return set;
+endfunction
+
+// Words of a rate set in register order: CBF, then LAST, SIG, ZERO and MAG, four words each.
+function automatic int control_set_word(md_rate_set_t set, int word);
+  if (word == 0) return (set.cbf0 & 'hFF) | ((set.cbf1 & 'hFF) << 8);
+  case ((word - 1) / 4)
+    0: return md_table_word(set.last, (word - 1) % 4);
+    1: return md_table_word(set.sig, (word - 1) % 4);
+    2: return md_table_word(set.zero, (word - 1) % 4);
+    default: return md_table_word(set.mag, (word - 1) % 4);
+  endcase
+endfunction
+
+function automatic int control_set_offset(int word);
+  return word == 0 ? MD_OFFSET_CBF : MD_OFFSET_LAST + 4 * (word - 1);
+endfunction
+
+// APB
+task automatic control_expect_read(input int addr, input int expected, input string what);
+  int data;
+  md_apb_read(addr, data);
+  control_check(data == expected, $sformatf("%s: read 0x%04h gave 0x%08h, expected 0x%08h", what,
+                                            addr, data, expected));
+endtask
+
+task automatic control_expect_write(input int addr, input int data, input bit refused,
+                                    input string what, input int strb = 'hF);
+  md_apb_t result;
+  md_apb_access(1'b1, addr, data, strb, result);
+  control_check(!result.aborted && result.slverr == refused,
+                $sformatf("%s: write 0x%08h to 0x%04h strb 0x%h %s, expected %s", what, data,
+                          addr, strb, result.slverr ? "refused" : "accepted",
+                          refused ? "refused" : "accepted"));
+endtask
+
+task automatic control_expect_slverr(input bit write, input int addr, input bit refused,
+                                     input string what);
+  md_apb_t result;
+  md_apb_access(write, addr, 'h5A5A_A5A5, 'hF, result);
+  control_check(result.slverr == refused && (write || result.rdata == 0 || !refused),
+                $sformatf("%s: %s 0x%04h gave pslverr %0d rdata 0x%08h", what,
+                          write ? "write" : "read", addr, result.slverr, result.rdata));
+endtask
+
+// Posts the five shadow words and then STREAM_CTRL with a commit. The first access waits for
+// access_at, and the id of the STREAM_CTRL write is returned.
+function automatic int control_post_commit(int stream, int port, md_cfg_t cfg,
+                                           longint access_at = -1);
+  for (int word = 0; word < 5; word++) begin
+    void'(md_apb_post(1'b1, md_stream_reg(stream, MD_OFFSET_LAMBDA01 + 4 * word),
+                      control_cfg_word(cfg, word), 'hF, word == 0 ? access_at : -1));
+  end
+  return md_apb_post(1'b1, md_stream_reg(stream, MD_OFFSET_CTRL),
+                     MD_CTRL_ENABLE | (port << 4) | MD_CTRL_COMMIT);
+endfunction
+
+task automatic control_expect_active(input int stream, input md_cfg_t cfg, input string what);
+  for (int word = 0; word < 5; word++) begin
+    control_expect_read(md_stream_reg(stream, MD_OFFSET_ACTIVE + 4 * word),
+                        control_cfg_word(cfg, word),
+                        $sformatf("%s: ACTIVE word %0d of stream %0d", what, word, stream));
+  end
+endtask
+
+task automatic control_expect_ctrl(input int stream, input bit enable, input int port,
+                                   input bit commit, input string what);
+  control_expect_read(md_stream_reg(stream, MD_OFFSET_CTRL),
+                      (enable ? MD_CTRL_ENABLE : 0) | (port << 4) | (commit ? MD_CTRL_COMMIT : 0),
+                      $sformatf("%s: STREAM_CTRL of stream %0d", what, stream));
+endtask
+
+// DECISIONS
+// The decision of a block, by its header. Block indices are unique in every test, so exactly
+// one must be found.
+function automatic bit control_decision(input int stream, input int frame, input int block,
+                                        input string what, output md_dec_t found);
+  int hits;
+  hits = 0;
+  foreach (records[i]) begin
+    if (records[i].stream == stream && records[i].frame == frame && records[i].block == block) begin
+      found = records[i];
+      hits++;
+    end
+  end
+  if (hits != 1) begin
+    md_fail($sformatf("%s: %0d decisions for stream %0d frame %0d block %0d, expected one", what,
+                      hits, stream, frame, block));
+  end
+  return hits == 1;
+endfunction
+
+function automatic void control_expect_status(int stream, int frame, int block, int status,
+                                              string what);
+  md_dec_t d;
+  if (!control_decision(stream, frame, block, what, d)) return;
+  control_check(d.status == status,
+                $sformatf("%s: stream %0d frame %0d block %0d has status %0d, expected %0d", what,
+                          stream, frame, block, d.status, status));
+endfunction
+
+function automatic bit control_lambda_fits(md_dec_t d, int qp, int factor);
+  longint lambda;
+  lambda = mdm_lambda(factor, qp);
+  return d.cost - d.distortion == ((lambda * d.rate + 2048) >>> 12);
+endfunction
+
+// The winner's cost less its distortion shows the lambda factor the block was decided with. A
+// block whose two candidate factors give the same lambda term tells nothing, so it fails too.
+function automatic void control_expect_factor(int stream, int frame, int block, md_cfg_t used,
+                                              md_cfg_t other, string what);
+  md_dec_t d;
+  int qp;
+  int level;
+  if (!control_decision(stream, frame, block, what, d)) return;
+  if (d.status != MD_STATUS_OK) begin
+    md_fail($sformatf("%s: stream %0d frame %0d block %0d has status %0d, expected OK", what,
+                      stream, frame, block, d.status));
+    return;
+  end
+  qp = control_qp(stream, frame, block);
+  level = control_level(stream, frame, block);
+  if (control_lambda_fits(d, qp, other.lambda[level])) begin
+    md_fail($sformatf("%s: stream %0d frame %0d block %0d cannot tell factor %0d from %0d", what,
+                      stream, frame, block, used.lambda[level], other.lambda[level]));
+  end else if (!control_lambda_fits(d, qp, used.lambda[level])) begin
+    md_fail($sformatf("%s: stream %0d frame %0d block %0d was not decided with factor %0d (cost %0d distortion %0d rate %0d)",
+                      what, stream, frame, block, used.lambda[level], d.cost, d.distortion,
+                      d.rate));
+  end
+endfunction
+
+function automatic void control_expect_meeting(string what, longint first, longint second);
+  if (first < 0 || first != second) begin
+    md_fail($sformatf("%s: not placed as planned (@%0d and @%0d)", what, first, second));
+  end else begin
+    md_note($sformatf("placed @%0d: %s", first, what));
+  end
+endfunction
+
+task automatic control_wait_decision(int stream, int frame, int block);
+  bit seen;
+  do begin
+    @(negedge clk);
+    seen = 1'b0;
+    foreach (records[i]) begin
+      if (records[i].stream == stream && records[i].frame == frame && records[i].block == block)
+        seen = 1'b1;
+    end
+  end while (!seen);
+endtask
+
+// APB RULES
+task automatic control_test_apb_rules();
+  int unlisted[] = '{'h0008, 'h000C, 'h0034, 'h0040, 'h0FFC,
+                     'h1018, 'h101C, 'h1020, 'h1038, 'h103C, 'h1FD8, 'h1FFC, 'h2004, 'h2008,
+                     'h200C, 'h2050, 'h207C, 'h2084, 'h20D0, 'h21FC, 'h2200, 'h2300, 'h3000,
+                     'h8000, 'hFFFC};
+  md_rate_set_t reset_set;
+  int data;
+  int word_addr;
+
+  md_record(1'b1);
+  reset_set = md_default_rate_set();
+
+  // ID AND ADDRESS BITS 1:0
+  for (int low = 0; low < 4; low++) control_expect_read(MD_REG_ID + low, 'h4D44_0100, "MD_ID");
+  control_expect_write(MD_REG_ID, 'hFFFF_FFFF, 1'b0, "MD_ID is read-only");
+  control_expect_read(MD_REG_ID, 'h4D44_0100, "MD_ID after a write");
+
+  // TABLE RESET VALUES
+  for (int bank = 0; bank < 2; bank++) begin
+    for (int set = 0; set < 2; set++) begin
+      for (int word = 0; word < 17; word++) begin
+        control_expect_read(md_table_reg(bank, set, control_set_offset(word)),
+                            control_set_word(reset_set, word),
+                            $sformatf("reset value of bank %0d set %0d", bank, set));
+      end
+    end
+  end
+
+  // UNLISTED ADDRESSES
+  foreach (unlisted[k]) begin
+    control_expect_slverr(1'b0, unlisted[k], 1'b1, "unlisted read");
+    control_expect_slverr(1'b1, unlisted[k], 1'b1, "unlisted write");
+  end
+  control_expect_slverr(1'b0, 'h0020 + 4 * NUM_PORTS, 1'b1, "DROP_COUNT of a port beyond the build");
+  control_expect_read(md_table_reg(0, 0, MD_OFFSET_CBF), control_set_word(reset_set, 0),
+                      "CBF word after a write to the word beside it");
+  control_expect_read(md_table_reg(0, 0, MD_OFFSET_LAST), control_set_word(reset_set, 1),
+                      "LAST word after a write to an unlisted table word");
+  for (int word = 0; word < 5; word++) begin
+    control_expect_read(md_stream_reg(63, MD_OFFSET_LAMBDA01 + 4 * word),
+                        control_cfg_word(md_default_cfg(), word),
+                        "stream 63 shadow after unlisted writes in its block");
+  end
+
+  // BYTE STROBES ON TABLE WORDS
+  word_addr = md_table_reg(1, 0, MD_OFFSET_LAST + 4);
+  control_expect_write(word_addr, 'h1122_3344, 1'b0, "whole table word");
+  control_expect_read(word_addr, 'h1122_3344, "whole table word");
+  control_expect_write(word_addr, 'hAABB_CCDD, 1'b0, "table bytes 0 and 2", 'h5);
+  control_expect_read(word_addr, 'h11BB_33DD, "table bytes 0 and 2");
+  control_expect_write(word_addr, 'h0000_0000, 1'b0, "table word without strobes", 'h0);
+  control_expect_read(word_addr, 'h11BB_33DD, "table word without strobes");
+  control_expect_write(word_addr, 'h9900_0000, 1'b0, "table byte 3", 'h8);
+  control_expect_read(word_addr, 'h99BB_33DD, "table byte 3");
+  word_addr = md_table_reg(0, 1, MD_OFFSET_CBF);
+  control_expect_write(word_addr, 'hFFFF_FFFF, 1'b0, "CBF word with every bit");
+  control_expect_read(word_addr, 'h0000_FFFF, "CBF word with every bit");
+  control_expect_write(word_addr, 'h1234_5678, 1'b0, "CBF byte 1", 'h2);
+  control_expect_read(word_addr, 'h0000_56FF, "CBF byte 1");
+  control_expect_write(word_addr, 'h1234_5678, 1'b0, "CBF bytes 2 and 3 only", 'hC);
+  control_expect_read(word_addr, 'h0000_56FF, "CBF bytes 2 and 3 only");
+  word_addr = md_table_reg(0, 1, MD_OFFSET_MAG + 12);
+  control_expect_write(word_addr, 'h0102_0304, 1'b0, "chroma MAG word 3", 'h3);
+  control_expect_read(word_addr, ((16 + 14 * 15) << 24) | ((16 + 14 * 14) << 16) | 'h0304,
+                      "chroma MAG word 3");
+
+  // UNUSED BITS AND WHOLE-WORD WRITES
+  control_expect_write(md_stream_reg(2, MD_OFFSET_LAMBDA01), -1, 1'b0, "LAMBDA01 ones");
+  control_expect_read(md_stream_reg(2, MD_OFFSET_LAMBDA01), 'h0FFF_0FFF, "LAMBDA01 ones");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_LAMBDA23), -1, 1'b0, "LAMBDA23 ones");
+  control_expect_read(md_stream_reg(2, MD_OFFSET_LAMBDA23), 'h0FFF_0FFF, "LAMBDA23 ones");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_LAMBDA4), -1, 1'b0, "LAMBDA4 ones");
+  control_expect_read(md_stream_reg(2, MD_OFFSET_LAMBDA4), 'h0000_0FFF, "LAMBDA4 ones");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_ROUNDING), -1, 1'b0, "ROUNDING ones");
+  control_expect_read(md_stream_reg(2, MD_OFFSET_ROUNDING), 'h01FF_01FF, "ROUNDING ones");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CHROMA), -1, 1'b0, "CHROMA ones, offsets -1");
+  control_expect_read(md_stream_reg(2, MD_OFFSET_CHROMA), 'h0001_1F1F, "CHROMA ones");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_LAMBDA01), 'h0ABC_0123, 1'b0,
+                       "LAMBDA01 with one strobe", 'h1);
+  control_expect_read(md_stream_reg(2, MD_OFFSET_LAMBDA01), 'h0ABC_0123,
+                      "LAMBDA01 is written whole whatever the strobes");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CTRL), 'hFFFF_FEFE & ~'h0CC, 1'b0,
+                       "STREAM_CTRL ones but enable and commit");
+  control_expect_ctrl(2, 1'b0, 3, 1'b0, "STREAM_CTRL unused bits");
+  control_expect_write(MD_REG_ERR_ENABLE_LO, 'hA5A5_5A5A, 1'b0, "ERR_ENABLE_LO");
+  control_expect_read(MD_REG_ERR_ENABLE_LO, 'hA5A5_5A5A, "ERR_ENABLE_LO");
+  control_expect_write(MD_REG_ERR_ENABLE_HI, 'h0F0F_F0F0, 1'b0, "ERR_ENABLE_HI");
+  control_expect_read(MD_REG_ERR_ENABLE_HI, 'h0F0F_F0F0, "ERR_ENABLE_HI");
+  control_expect_write(MD_REG_ERR_STATUS_LO, -1, 1'b0, "ERR_STATUS_LO clear with no bit set");
+  control_expect_read(MD_REG_ERR_STATUS_LO, 0, "ERR_STATUS_LO");
+  control_expect_write(MD_REG_ERR_ENABLE_LO, 0, 1'b0, "ERR_ENABLE_LO");
+  control_expect_write(MD_REG_ERR_ENABLE_HI, 0, 1'b0, "ERR_ENABLE_HI");
+  control_check(md_host_irq === 1'b0, "md_host_irq high with no status bit set");
+
+  // READ-ONLY REGISTERS
+  md_stream_setup(2, 1, control_cfg(3, 0));
+  control_expect_read(MD_REG_BANK_STATUS, 'h1, "BANK_STATUS with stream 2 on bank 0");
+  control_expect_write(MD_REG_BANK_STATUS, 'h2, 1'b0, "BANK_STATUS is read-only");
+  control_expect_read(MD_REG_BANK_STATUS, 'h1, "BANK_STATUS after a write");
+  for (int word = 0; word < 5; word++) begin
+    control_expect_write(md_stream_reg(2, MD_OFFSET_ACTIVE + 4 * word), 0, 1'b0,
+                         "ACTIVE word is read-only");
+  end
+  control_expect_active(2, control_cfg(3, 0), "ACTIVE after writes");
+  control_expect_write(md_drop_reg(1), 'h77, 1'b0, "DROP_COUNT clear");
+  control_expect_read(md_drop_reg(1), 0, "DROP_COUNT after a write");
+
+  // PORT CHANGES
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CTRL), MD_CTRL_ENABLE | (2 << 4), 1'b1,
+                       "port change while enabled");
+  control_expect_ctrl(2, 1'b1, 1, 1'b0, "after a refused port change");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CTRL), 3 << 4, 1'b1,
+                       "disable with a port change while enabled");
+  control_expect_ctrl(2, 1'b1, 1, 1'b0, "after a refused disable with a port change");
+  md_write_shadow(2, control_cfg(4, 1));
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CTRL), MD_CTRL_COMMIT | (3 << 4), 1'b1,
+                       "disable and commit with a port change while enabled");
+  control_expect_ctrl(2, 1'b1, 1, 1'b0, "after a refused commit");
+  control_expect_active(2, control_cfg(3, 0), "ACTIVE after a refused commit");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CTRL), MD_CTRL_ENABLE | (1 << 4), 1'b0,
+                       "same port while enabled");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CTRL), 1 << 4, 1'b0, "disable");
+  control_expect_ctrl(2, 1'b0, 1, 1'b0, "after disable");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CTRL), 2 << 4, 1'b0, "port change while disabled");
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CTRL), MD_CTRL_ENABLE | (3 << 4), 1'b0,
+                       "port change with enable while disabled");
+  control_expect_ctrl(2, 1'b1, 3, 1'b0, "after enable on port 3");
+  control_expect_active(2, control_cfg(3, 0), "ACTIVE before any commit");
+  md_note("a port of NUM_PORTS or more cannot be written in the 4-port build, so that refusal is not exercised");
+
+  // CHROMA OFFSETS
+  control_expect_write(md_stream_reg(2, MD_OFFSET_CHROMA), control_cfg_word(control_cfg(5, 0), 3),
+                       1'b0, "CHROMA in range");
+  for (int offset = -16; offset < 16; offset++) begin
+    bit bad;
+    int previous;
+    int value;
+    bad = offset < -12 || offset > 12;
+    md_apb_read(md_stream_reg(2, MD_OFFSET_CHROMA), previous);
+    value = (offset & 'h1F) | (((offset + 7) % 13 & 'h1F) << 8) | ((offset & 1) << 16);
+    control_expect_write(md_stream_reg(2, MD_OFFSET_CHROMA), value, bad,
+                         $sformatf("Cb offset %0d", offset));
+    control_expect_read(md_stream_reg(2, MD_OFFSET_CHROMA), bad ? previous : value,
+                        $sformatf("CHROMA after Cb offset %0d", offset));
+    md_apb_read(md_stream_reg(2, MD_OFFSET_CHROMA), previous);
+    value = (((offset + 5) % 13) & 'h1F) | ((offset & 'h1F) << 8) | ((~offset & 1) << 16);
+    control_expect_write(md_stream_reg(2, MD_OFFSET_CHROMA), value, bad,
+                         $sformatf("Cr offset %0d", offset));
+    control_expect_read(md_stream_reg(2, MD_OFFSET_CHROMA), bad ? previous : value,
+                        $sformatf("CHROMA after Cr offset %0d", offset));
+  end
+  control_expect_active(2, control_cfg(3, 0), "ACTIVE after shadow CHROMA writes");
+
+  // BANK STATUS AND TABLE REFUSAL
+  md_stream_ctrl(2, 1'b0, 3, 1'b1);
+  md_apb_read(md_stream_reg(2, MD_OFFSET_CHROMA), data);
+  control_expect_read(md_stream_reg(2, MD_OFFSET_ACTIVE + 12), data, "ACTIVE_CHROMA after commit while disabled");
+  md_stream_ctrl(2, 1'b1, 3);
+  control_expect_read(MD_REG_BANK_STATUS, 1 << ((data >> 16) & 1), "BANK_STATUS");
+  control_expect_write(md_table_reg((data >> 16) & 1, 0, MD_OFFSET_SIG), 'h0101_0101, 1'b1,
+                       "table write to a bank in use");
+  control_expect_write(md_table_reg(~(data >> 16) & 1, 0, MD_OFFSET_SIG), 'h0101_0101, 1'b0,
+                       "table write to the free bank");
+  control_expect_read(md_table_reg((data >> 16) & 1, 0, MD_OFFSET_SIG),
+                      control_set_word(reset_set, 5), "table word of the bank in use");
+  control_expect_read(md_table_reg(~(data >> 16) & 1, 0, MD_OFFSET_SIG), 'h0101_0101,
+                      "table word of the free bank");
+  md_stream_ctrl(2, 1'b0, 3);
+  control_expect_read(MD_REG_BANK_STATUS, 0, "BANK_STATUS with every stream disabled");
+  md_wait_idle();
+  control_check(decisions_checked == 0, "a decision came with no block sent");
+endtask
+
+// ERRORS
+typedef struct {
+  int port;
+  md_block_t b;
+  int status;
+  string what;
+} control_case_t;
+
+function automatic void control_add(ref control_case_t cases[$], input int port,
+                                    input md_block_t b, input int status, input string what);
+  control_case_t c;
+  c.port = port;
+  c.b = b;
+  c.status = status;
+  c.what = what;
+  cases.push_back(c);
+endfunction
+
+// A block of the given header fields, sent as beats beats with last on the final one.
+function automatic md_block_t control_bad_block(int stream, int block, int qp, int level,
+                                               int count, int beats);
+  md_block_t b;
+  b = control_block(stream, 0, block, 1);
+  b.qp = qp;
+  b.level = level;
+  b.count = count;
+  md_last_at(b, beats - 1);
+  return b;
+endfunction
+
+task automatic control_expect_irq(input longint at, input bit level, input string what);
+  if (md_cycle() > at) begin
+    md_fail($sformatf("%s: cycle %0d already passed", what, at));
+    return;
+  end
+  md_wait_until(at);
+  control_check(md_host_irq === level, $sformatf("%s: md_host_irq %b in cycle %0d, expected %0d",
+                                                 what, md_host_irq, at, level));
+endtask
+
+// Writes a register and returns the completion cycle.
+task automatic control_write_done(input int addr, input int data, output longint done,
+                                  input longint access_at = -1);
+  md_apb_t result;
+  md_apb_wait(md_apb_post(1'b1, addr, data, 'hF, access_at), result);
+  control_check(!result.slverr, $sformatf("write 0x%08h to 0x%04h refused", data, addr));
+  if (access_at >= 0) control_expect_meeting($sformatf("write to 0x%04h", addr),
+                                             result.first_cycle, access_at);
+  done = result.done_cycle;
+endtask
+
+task automatic control_test_errors();
+  control_case_t cases[$];
+  md_block_t b;
+  md_dec_t d;
+  md_apb_t result;
+  longint done;
+  longint t;
+  int number;
+  int data;
+  int error_lo;
+  int error_hi;
+
+  md_record(1'b1);
+  md_stream_default(3, 0);
+  md_stream_default(40, 1);
+  md_stream_default(33, 2);
+  md_stream_default(63, 3);
+  number = 0;
+
+  // HEADER STATUS
+  control_add(cases, 0, control_bad_block(20, number++, 30, 0, 1, 12), MD_STATUS_DISABLED,
+              "disabled stream");
+  control_add(cases, 1, control_bad_block(20, number++, 60, 7, 0, 1), MD_STATUS_DISABLED,
+              "disabled stream before every other check");
+  control_add(cases, 0, control_bad_block(62, number++, 30, 0, 1, 1), MD_STATUS_DISABLED,
+              "disabled stream, one beat");
+  control_add(cases, 1, control_bad_block(3, number++, 30, 1, 1, 12), MD_STATUS_WRONG_PORT,
+              "wrong port");
+  control_add(cases, 2, control_bad_block(3, number++, 55, 6, 12, 12), MD_STATUS_WRONG_PORT,
+              "wrong port before count, QP and level");
+  control_add(cases, 3, control_bad_block(40, number++, 30, 0, 0, 1), MD_STATUS_WRONG_PORT,
+              "wrong port before count");
+  control_add(cases, 0, control_bad_block(3, number++, 30, 0, 0, 1), MD_STATUS_BAD_COUNT,
+              "count 0, one beat");
+  control_add(cases, 0, control_bad_block(3, number++, 30, 0, 0, 12), MD_STATUS_BAD_COUNT,
+              "count 0, twelve beats");
+  for (int count = 9; count < 16; count++) begin
+    control_add(cases, 0, control_bad_block(3, number++, 20 + count, count % 5, count,
+                                            count == 9 ? 108 : 1 + 5 * (count - 9)),
+                MD_STATUS_BAD_COUNT, $sformatf("count %0d", count));
+  end
+  control_add(cases, 0, control_bad_block(3, number++, 60, 5, 0, 12), MD_STATUS_BAD_COUNT,
+              "count before QP and level");
+  control_add(cases, 0, control_bad_block(3, number++, 52, 0, 10, 12), MD_STATUS_BAD_COUNT,
+              "count before QP");
+  for (int qp = 52; qp < 64; qp++) begin
+    control_add(cases, 1, control_bad_block(40, number++, qp, qp % 5, 1 + qp % 8, 12),
+                MD_STATUS_BAD_QP, $sformatf("QP %0d", qp));
+  end
+  control_add(cases, 1, control_bad_block(40, number++, 63, 7, 2, 24), MD_STATUS_BAD_QP,
+              "QP before level");
+  b = control_bad_block(40, number++, 52, 0, 2, 17);
+  b.kind[1] = MD_KIND_UNUSED;
+  control_add(cases, 1, b, MD_STATUS_BAD_QP, "QP before framing");
+  for (int level = 5; level < 8; level++) begin
+    control_add(cases, 2, control_bad_block(33, number++, 30 + level, level, 1, 12),
+                MD_STATUS_BAD_LEVEL, $sformatf("level %0d", level));
+  end
+  b = control_bad_block(33, number++, 40, 7, 2, 17);
+  b.kind[0] = MD_KIND_UNUSED;
+  control_add(cases, 2, b, MD_STATUS_BAD_LEVEL, "level before framing");
+  b = control_bad_block(33, number++, 40, 5, 2, 24);
+  md_cut_block(b, 9);
+  control_add(cases, 2, b, MD_STATUS_BAD_LEVEL, "level of a block closed early");
+  control_add(cases, 2, control_block(33, 0, number++, 2), MD_STATUS_OK,
+              "block opened by an early first beat after a bad header");
+
+  // FRAMING
+  b = control_block(3, 0, number++, 2);
+  md_cut_block(b, 15);
+  control_add(cases, 0, b, MD_STATUS_FORMAT, "closed early by a first beat");
+  control_add(cases, 0, control_block(3, 0, number++, 1), MD_STATUS_OK,
+              "block opened by an early first beat");
+  b = control_block(40, 0, number++, 2);
+  md_last_at(b, 17);
+  control_add(cases, 1, b, MD_STATUS_FORMAT, "last on beat 17 of 24");
+  b = control_block(40, 0, number++, 1);
+  md_last_at(b, 19);
+  control_add(cases, 1, b, MD_STATUS_FORMAT, "last on beat 19 of 12");
+  b = control_block(40, 0, number++, 2);
+  md_last_at(b, 29);
+  control_add(cases, 1, b, MD_STATUS_FORMAT, "last on beat 29 of 24");
+  b = control_block(40, 0, number++, 1);
+  md_cut_block(b, 14);
+  control_add(cases, 1, b, MD_STATUS_FORMAT, "closed early by a first beat after its beats");
+  control_add(cases, 1, control_block(40, 0, number++, 3), MD_STATUS_OK,
+              "block opened by an early first beat");
+  b = control_block(33, 0, number++, 3);
+  b.kind[1] = MD_KIND_UNUSED;
+  control_add(cases, 2, b, MD_STATUS_FORMAT, "candidate 1 of kind 3");
+  b = control_block(33, 0, number++, 1);
+  b.kind[0] = MD_KIND_UNUSED;
+  control_add(cases, 2, b, MD_STATUS_FORMAT, "candidate 0 of kind 3");
+  b = control_block(33, 0, number++, 2);
+  md_cut_block(b, 24);
+  control_add(cases, 2, b, MD_STATUS_FORMAT, "every beat but no last");
+  control_add(cases, 2, control_block(33, 0, number++, 2), MD_STATUS_OK,
+              "block opened by an early first beat");
+  b = control_block(33, 0, number++, 1);
+  md_last_at(b, 0);
+  control_add(cases, 2, b, MD_STATUS_FORMAT, "first and last on one beat");
+  control_add(cases, 3, control_block(63, 0, number++, 2), MD_STATUS_OK, "legal block");
+  control_add(cases, 3, control_block(63, 0, number++, 8), MD_STATUS_OK, "legal block");
+
+  foreach (cases[k]) md_send(cases[k].port, cases[k].b);
+  md_wait_idle();
+  foreach (cases[k]) begin
+    control_expect_status(cases[k].b.stream, cases[k].b.frame, cases[k].b.block, cases[k].status,
+                          cases[k].what);
+  end
+  md_note("a stream index beyond the build cannot be sent at 64 streams, so that case is not exercised");
+
+  // ERROR BITS
+  error_lo = (1 << 3) | (1 << 20);
+  error_hi = (1 << (33 - 32)) | (1 << (40 - 32)) | (1 << (62 - 32));
+  control_expect_read(MD_REG_ERR_STATUS_LO, error_lo, "ERR_STATUS_LO after the cases");
+  control_expect_read(MD_REG_ERR_STATUS_HI, error_hi, "ERR_STATUS_HI after the cases");
+  control_check(md_host_irq === 1'b0, "md_host_irq high with no enable set");
+  for (int p = 0; p < NUM_PORTS; p++) control_expect_read(md_drop_reg(p), 0, "DROP_COUNT before strays");
+
+  // INTERRUPT
+  control_write_done(MD_REG_ERR_ENABLE_HI, 1 << 1, done);
+  control_expect_irq(done + 1, 1'b0, "enable of stream 33 not yet seen");
+  control_expect_irq(done + 2, 1'b1, "enable of stream 33 with its bit set");
+  control_write_done(MD_REG_ERR_STATUS_HI, 1 << 1, done);
+  control_expect_irq(done + 1, 1'b1, "bit of stream 33 cleared, not yet seen");
+  control_expect_irq(done + 2, 1'b0, "bit of stream 33 cleared");
+  error_hi &= ~(1 << 1);
+  control_expect_read(MD_REG_ERR_STATUS_HI, error_hi, "ERR_STATUS_HI after clearing stream 33");
+  control_write_done(MD_REG_ERR_ENABLE_LO, 1 << 3, done);
+  control_expect_irq(done + 2, 1'b1, "enable of stream 3 with its bit set");
+  control_write_done(MD_REG_ERR_STATUS_LO, 1 << 3, done);
+  control_expect_irq(done + 2, 1'b0, "bit of stream 3 cleared, stream 20 not enabled");
+  error_lo &= ~(1 << 3);
+  control_expect_read(MD_REG_ERR_STATUS_LO, error_lo, "ERR_STATUS_LO after clearing stream 3");
+  control_write_done(MD_REG_ERR_ENABLE_HI, ~error_hi, done);
+  control_expect_irq(done + 2, 1'b0, "enables only of streams whose bits are clear");
+
+  // NEW ERROR WITH ITS ENABLE SET
+  t = md_cycle() + 10;
+  b = control_bad_block(3, number++, 30, 0, 0, 1);
+  b.at_cycle = t;
+  md_send(0, b);
+  control_expect_irq(t + 2, 1'b0, "bad block of stream 3 closed, bit not yet seen");
+  control_expect_irq(t + 3, 1'b1, "bad block of stream 3 closed");
+  md_wait_idle();
+  control_expect_status(3, 0, number - 1, MD_STATUS_BAD_COUNT, "single-beat block for the interrupt");
+  if (control_decision(3, 0, number - 1, "single-beat block for the interrupt", d))
+    control_expect_meeting("bad block of stream 3", d.close_cycle, t);
+  control_write_done(MD_REG_ERR_STATUS_LO, 1 << 3, done);
+  control_expect_irq(done + 2, 1'b0, "bit of stream 3 cleared again");
+
+  // CLEAR IN THE CYCLE THE BIT IS SET
+  t = md_cycle() + 10;
+  b = control_bad_block(3, number++, 61, 0, 1, 1);
+  b.at_cycle = t;
+  md_send(0, b);
+  control_write_done(MD_REG_ERR_STATUS_LO, 1 << 3, done, t);
+  control_expect_irq(t + 3, 1'b1, "clear in the cycle the bit is set leaves it");
+  control_expect_irq(t + 6, 1'b1, "clear in the cycle the bit is set leaves it");
+  md_wait_idle();
+  if (control_decision(3, 0, number - 1, "clear meeting", d))
+    control_expect_meeting("bad block of stream 3 and its clear", d.close_cycle + 1, done);
+  control_expect_read(MD_REG_ERR_STATUS_LO, error_lo | (1 << 3), "bit kept by a clear in its cycle");
+
+  control_write_done(MD_REG_ERR_STATUS_LO, 1 << 3, done);
+  control_expect_irq(done + 2, 1'b0, "bit of stream 3 cleared");
+  t = md_cycle() + 10;
+  b = control_bad_block(3, number++, 30, 6, 1, 1);
+  b.at_cycle = t;
+  md_send(0, b);
+  control_write_done(MD_REG_ERR_STATUS_LO, 1 << 3, done, t + 1);
+  control_expect_irq(t + 3, 1'b1, "bit set for one cycle");
+  control_expect_irq(t + 4, 1'b0, "bit cleared the cycle after it was set");
+  md_wait_idle();
+  control_expect_read(MD_REG_ERR_STATUS_LO, error_lo, "bit cleared the cycle after it was set");
+  control_write_done(MD_REG_ERR_ENABLE_LO, 0, done);
+  control_write_done(MD_REG_ERR_ENABLE_HI, 0, done);
+
+  // DROPPED BEATS
+  md_send(2, control_block(33, 0, number++, 1));
+  md_send_stray(2, 5);
+  md_send_stray(2, 3, 1'b1);
+  md_send_stray(3, 1, 1'b1);
+  md_send(3, control_block(63, 0, number++, 1));
+  md_send_stray(3, 2);
+  md_wait_idle();
+  control_expect_status(33, 0, number - 2, MD_STATUS_OK, "block before strays");
+  control_expect_status(63, 0, number - 1, MD_STATUS_OK, "block between strays");
+  control_expect_read(md_drop_reg(0), 0, "DROP_COUNT of port 0");
+  control_expect_read(md_drop_reg(1), 0, "DROP_COUNT of port 1");
+  control_expect_read(md_drop_reg(2), 8, "DROP_COUNT of port 2");
+  control_expect_read(md_drop_reg(3), 3, "DROP_COUNT of port 3");
+  control_expect_write(md_drop_reg(2), 'hDEAD, 1'b0, "DROP_COUNT clear");
+  control_expect_read(md_drop_reg(2), 0, "DROP_COUNT of port 2 after its clear");
+  control_expect_read(md_drop_reg(3), 3, "DROP_COUNT of port 3 after port 2's clear");
+
+  // CLEAR AND DROP IN ONE CYCLE
+  // A drop accepted in cycle t counts at the end of t + 1, after a clear completing then.
+  for (int offset = 0; offset < 3; offset++) begin
+    int previous;
+    md_apb_read(md_drop_reg(2), previous);
+    t = md_cycle() + 10;
+    md_send_stray(2, 1, 1'b0, t);
+    md_apb_wait(md_apb_post(1'b1, md_drop_reg(2), 0, 'hF, t + offset - 1), result);
+    control_expect_meeting($sformatf("stray beat and DROP_COUNT clear completing %0d cycles later", offset),
+                           result.done_cycle, t + offset);
+    md_wait_idle();
+    control_expect_read(md_drop_reg(2), offset < 2 ? 1 : 0,
+                        $sformatf("DROP_COUNT cleared %0d cycles after a stray beat", offset));
+  end
+  md_wait_idle();
+endtask
+
+// TEST SELECTION
 task automatic md_control_test(input string name, output bit found);
-  found = 1'b0;
+  found = 1'b1;
+  case (name)
+    "md_apb_rules": fork control_test_apb_rules(); join
+    "md_errors": fork control_test_errors(); join
+    default: found = 1'b0;
+  endcase
 endtask
