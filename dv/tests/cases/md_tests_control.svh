@@ -653,12 +653,188 @@ task automatic control_test_errors();
   md_wait_idle();
 endtask
 
+// SAME-CYCLE MEETINGS
+// Places the block's first beat in cycle t on an idle port and a write completing in cycle
+// t + offset, and fails unless both land where planned.
+task automatic control_meet(input int port, input md_block_t b, input int addr, input int data,
+                            input int offset, input string what);
+  longint t;
+  md_apb_t result;
+  md_dec_t d;
+  md_wait_idle();
+  t = md_cycle() + 12;
+  b.at_cycle = t;
+  md_send(port, b);
+  md_apb_wait(md_apb_post(1'b1, addr, data, 'hF, t + offset - 1), result);
+  md_wait_idle();
+  control_check(!result.slverr, $sformatf("%s: write refused", what));
+  if (control_decision(b.stream, b.frame, b.block, what, d)) begin
+    control_expect_meeting({what, ", first beat"}, d.first_cycle, t);
+    control_expect_meeting({what, ", write completion"}, result.done_cycle, t + offset);
+  end
+endtask
+
+function automatic int control_ctrl_word(bit enable, int port, bit commit = 1'b0);
+  return (enable ? MD_CTRL_ENABLE : 0) | (port << 4) | (commit ? MD_CTRL_COMMIT : 0);
+endfunction
+
+// One block, sent alone, with the port idle before and after.
+task automatic control_send_alone(int port, md_block_t b);
+  md_wait_idle();
+  md_send(port, b);
+  md_wait_idle();
+endtask
+
+task automatic control_test_meetings();
+  md_cfg_t a;
+  md_cfg_t b;
+  md_cfg_t c;
+  md_cfg_t changed;
+  int ctrl;
+
+  md_record(1'b1);
+  a = control_cfg(1, 0);
+  b = control_cfg(2, 0);
+  c = control_cfg(3, 0);
+
+  // ENABLE
+  control_meet(0, control_block(10, 0, 0, 1), md_stream_reg(10, MD_OFFSET_CTRL),
+               control_ctrl_word(1, 0), 0, "enable of stream 10 completing with the first beat");
+  control_expect_status(10, 0, 0, MD_STATUS_OK, "enable completing with the first beat");
+  control_meet(0, control_block(11, 0, 0, 1), md_stream_reg(11, MD_OFFSET_CTRL),
+               control_ctrl_word(1, 0), 1, "enable of stream 11 a cycle after the first beat");
+  control_expect_status(11, 0, 0, MD_STATUS_DISABLED, "enable a cycle after the first beat");
+  control_send_alone(0, control_block(11, 0, 1, 1));
+  control_expect_status(11, 0, 1, MD_STATUS_OK, "block after the late enable");
+
+  // DISABLE
+  control_meet(0, control_block(10, 0, 1, 2), md_stream_reg(10, MD_OFFSET_CTRL),
+               control_ctrl_word(0, 0), 0, "disable of stream 10 completing with the first beat");
+  control_expect_status(10, 0, 1, MD_STATUS_DISABLED, "disable completing with the first beat");
+  control_meet(0, control_block(11, 0, 2, 2), md_stream_reg(11, MD_OFFSET_CTRL),
+               control_ctrl_word(0, 0), 1, "disable of stream 11 a cycle after the first beat");
+  control_expect_status(11, 0, 2, MD_STATUS_OK, "disable a cycle after the first beat");
+  control_send_alone(0, control_block(11, 0, 3, 1));
+  control_expect_status(11, 0, 3, MD_STATUS_DISABLED, "block after the late disable");
+
+  // PORT WITH ENABLE
+  control_meet(2, control_block(17, 0, 0, 1), md_stream_reg(17, MD_OFFSET_CTRL),
+               control_ctrl_word(1, 2), 0, "enable of stream 17 on port 2 with the first beat");
+  control_expect_status(17, 0, 0, MD_STATUS_OK, "enable on a new port with the first beat");
+  control_meet(2, control_block(18, 0, 0, 1), md_stream_reg(18, MD_OFFSET_CTRL),
+               control_ctrl_word(1, 2), 1, "enable of stream 18 on port 2 a cycle late");
+  control_expect_status(18, 0, 0, MD_STATUS_DISABLED, "enable on a new port a cycle late");
+  control_meet(0, control_block(18, 0, 1, 1), md_stream_reg(18, MD_OFFSET_CTRL),
+               control_ctrl_word(1, 2), 0, "stream 18 on its old port");
+  control_expect_status(18, 0, 1, MD_STATUS_WRONG_PORT, "block on the old port after a port change");
+
+  // COMMIT WITH THE FIRST BEAT OF A FRAME
+  md_stream_setup(12, 1, a);
+  control_send_alone(1, control_block(12, 0, 0, 2));
+  md_write_shadow(12, b);
+  control_meet(1, control_block(12, 1, 0, 3), md_stream_reg(12, MD_OFFSET_CTRL),
+               control_ctrl_word(1, 1, 1), 0, "commit of stream 12 with the first beat of frame 1");
+  control_send_alone(1, control_block(12, 1, 1, 2));
+  control_expect_factor(12, 0, 0, a, b, "stream 12 before its commit");
+  control_expect_factor(12, 1, 0, b, a, "commit completing with the first beat of a frame");
+  control_expect_factor(12, 1, 1, b, a, "stream 12 after its commit");
+  control_expect_ctrl(12, 1'b1, 1, 1'b0, "commit applied by the meeting block");
+  control_expect_active(12, b, "commit applied by the meeting block");
+
+  // COMMIT A CYCLE LATE
+  md_stream_setup(13, 1, a);
+  control_send_alone(1, control_block(13, 0, 0, 2));
+  md_write_shadow(13, b);
+  control_meet(1, control_block(13, 1, 0, 3), md_stream_reg(13, MD_OFFSET_CTRL),
+               control_ctrl_word(1, 1, 1), 1, "commit of stream 13 a cycle after the first beat of frame 1");
+  control_expect_ctrl(13, 1'b1, 1, 1'b1, "commit a cycle late stays pending");
+  control_expect_active(13, a, "commit a cycle late stays pending");
+  control_send_alone(1, control_block(13, 1, 1, 2));
+  control_send_alone(1, control_block(13, 2, 0, 2));
+  control_expect_factor(13, 1, 0, a, b, "commit a cycle after the first beat of a frame");
+  control_expect_factor(13, 1, 1, a, b, "rest of the frame after a late commit");
+  control_expect_factor(13, 2, 0, b, a, "next frame after a late commit");
+  control_expect_ctrl(13, 1'b1, 1, 1'b0, "late commit applied by the next frame");
+  control_expect_active(13, b, "late commit applied by the next frame");
+
+  // COMMIT IN THE CYCLE A BLOCK APPLIES AN EARLIER ONE
+  md_stream_setup(14, 2, a);
+  control_send_alone(2, control_block(14, 0, 0, 2));
+  md_write_shadow(14, b);
+  md_stream_ctrl(14, 1'b1, 2, 1'b1);
+  control_meet(2, control_block(14, 1, 0, 2), md_stream_reg(14, MD_OFFSET_CTRL),
+               control_ctrl_word(1, 2, 1), 1, "second commit of stream 14 as frame 1 applies the first");
+  control_expect_ctrl(14, 1'b1, 2, 1'b1, "second commit stays pending");
+  control_expect_active(14, b, "first commit applied");
+  md_write_shadow(14, c);
+  control_send_alone(2, control_block(14, 1, 1, 2));
+  control_send_alone(2, control_block(14, 2, 0, 2));
+  control_expect_factor(14, 1, 0, b, a, "block applying the first commit");
+  control_expect_factor(14, 1, 1, b, c, "rest of the frame with the second commit pending");
+  control_expect_factor(14, 2, 0, c, b, "second commit applied by the next frame");
+  control_expect_ctrl(14, 1'b1, 2, 1'b0, "second commit applied");
+  control_expect_active(14, c, "second commit applied");
+
+  // SHADOW WRITE IN THE CYCLE AFTER THE COPY
+  // The blocks checked against the changed word are of level 0 or 1.
+  changed = b;
+  changed.lambda[0] = 3001;
+  changed.lambda[1] = 2003;
+  md_stream_setup(15, 2, a);
+  control_send_alone(2, control_block(15, 0, 0, 2));
+  md_write_shadow(15, b);
+  md_stream_ctrl(15, 1'b1, 2, 1'b1);
+  control_meet(2, control_block(15, 1, 0, 2), md_stream_reg(15, MD_OFFSET_LAMBDA01),
+               control_cfg_word(changed, 0), 1, "shadow write of stream 15 a cycle after its copy");
+  control_expect_active(15, b, "shadow write a cycle after the copy");
+  control_expect_read(md_stream_reg(15, MD_OFFSET_LAMBDA01), control_cfg_word(changed, 0),
+                      "shadow written a cycle after the copy");
+  control_expect_ctrl(15, 1'b1, 2, 1'b0, "shadow write a cycle after the copy");
+  control_send_alone(2, control_block(15, 2, 3, 2));
+  control_expect_factor(15, 1, 0, b, changed, "copy without the shadow write of the next cycle");
+  control_expect_factor(15, 2, 3, b, changed, "next frame with no commit pending");
+
+  // SHADOW WRITE IN THE CYCLE OF THE COPY
+  md_stream_setup(16, 3, a);
+  control_send_alone(3, control_block(16, 0, 0, 2));
+  md_write_shadow(16, b);
+  md_stream_ctrl(16, 1'b1, 3, 1'b1);
+  control_meet(3, control_block(16, 1, 3, 2), md_stream_reg(16, MD_OFFSET_LAMBDA01),
+               control_cfg_word(changed, 0), 0, "shadow write of stream 16 in the cycle of its copy");
+  control_expect_active(16, changed, "shadow write in the cycle of the copy");
+  control_expect_factor(16, 1, 3, changed, b, "copy with the shadow write of its cycle");
+
+  // DISABLE IN THE CYCLE AFTER A BLOCK APPLIES THE COMMIT
+  md_stream_setup(19, 3, a);
+  control_send_alone(3, control_block(19, 0, 0, 2));
+  md_write_shadow(19, b);
+  md_stream_ctrl(19, 1'b1, 3, 1'b1);
+  control_meet(3, control_block(19, 1, 0, 2), md_stream_reg(19, MD_OFFSET_CTRL),
+               control_ctrl_word(0, 3), 1, "disable of stream 19 a cycle after frame 1 applies its commit");
+  control_expect_factor(19, 1, 0, b, a, "block applying the commit before a disable");
+  control_expect_ctrl(19, 1'b0, 3, 1'b0, "disable after the block's commit");
+  control_expect_active(19, b, "disable after the block's commit");
+
+  // DISABLE WITH THE FIRST BEAT, COMMIT PENDING
+  md_stream_setup(21, 3, a);
+  control_send_alone(3, control_block(21, 0, 0, 2));
+  md_write_shadow(21, b);
+  md_stream_ctrl(21, 1'b1, 3, 1'b1);
+  control_meet(3, control_block(21, 1, 0, 2), md_stream_reg(21, MD_OFFSET_CTRL),
+               control_ctrl_word(0, 3), 0, "disable of stream 21 with the first beat of frame 1");
+  control_expect_status(21, 1, 0, MD_STATUS_DISABLED, "disable with the first beat");
+  control_expect_ctrl(21, 1'b0, 3, 1'b0, "disable with a commit pending");
+  control_expect_active(21, b, "disable with a commit pending applies it");
+endtask
+
+
 // TEST SELECTION
 task automatic md_control_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "md_apb_rules": fork control_test_apb_rules(); join
     "md_errors": fork control_test_errors(); join
+    "md_meetings": fork control_test_meetings(); join
     default: found = 1'b0;
   endcase
 endtask
