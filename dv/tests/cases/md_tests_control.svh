@@ -176,6 +176,8 @@ function automatic void control_expect_factor(int stream, int frame, int block, 
   md_dec_t d;
   int qp;
   int level;
+  bit fits_used;
+  bit fits_other;
   if (!control_decision(stream, frame, block, what, d)) return;
   if (d.status != MD_STATUS_OK) begin
     md_fail($sformatf("%s: stream %0d frame %0d block %0d has status %0d, expected OK", what,
@@ -184,13 +186,16 @@ function automatic void control_expect_factor(int stream, int frame, int block, 
   end
   qp = control_qp(stream, frame, block);
   level = control_level(stream, frame, block);
-  if (control_lambda_fits(d, qp, other.lambda[level])) begin
+  fits_used = control_lambda_fits(d, qp, used.lambda[level]);
+  fits_other = control_lambda_fits(d, qp, other.lambda[level]);
+  if (fits_used && fits_other) begin
     md_fail($sformatf("%s: stream %0d frame %0d block %0d cannot tell factor %0d from %0d", what,
                       stream, frame, block, used.lambda[level], other.lambda[level]));
-  end else if (!control_lambda_fits(d, qp, used.lambda[level])) begin
-    md_fail($sformatf("%s: stream %0d frame %0d block %0d was not decided with factor %0d (cost %0d distortion %0d rate %0d)",
-                      what, stream, frame, block, used.lambda[level], d.cost, d.distortion,
-                      d.rate));
+  end else if (!fits_used) begin
+    md_fail($sformatf("%s: stream %0d frame %0d block %0d was decided with %s, expected factor %0d (cost %0d distortion %0d rate %0d)",
+                      what, stream, frame, block,
+                      fits_other ? $sformatf("factor %0d", other.lambda[level]) : "neither factor",
+                      used.lambda[level], d.cost, d.distortion, d.rate));
   end
 endfunction
 
@@ -828,6 +833,230 @@ task automatic control_test_meetings();
 endtask
 
 
+// COMMITS AT FRAME BOUNDARIES
+typedef struct {
+  int id;
+  int stream;
+  int word;  // ACTIVE word, or -1 for STREAM_CTRL
+  longint planned;  // first access cycle asked for a read at a frame boundary, else -1
+  longint boundary;  // first beat of the frame that the read is placed against
+} control_read_t;
+
+function automatic void control_post_read(ref control_read_t reads[$], input int stream,
+                                          input int word, input longint access_at,
+                                          input longint boundary = -1);
+  control_read_t r;
+  r.stream = stream;
+  r.word = word;
+  r.planned = boundary >= 0 ? access_at : -1;
+  r.boundary = boundary;
+  r.id = md_apb_post(1'b0, md_stream_reg(stream, word < 0 ? MD_OFFSET_CTRL : MD_OFFSET_ACTIVE + 4 * word),
+                     0, 'hF, access_at);
+  reads.push_back(r);
+endfunction
+
+task automatic control_test_commit_frames();
+  int streams[8] = '{4, 12, 1, 9, 2, 10, 3, 11};  // port s % 4, two a port
+  md_cfg_t old_cfg[64];
+  md_cfg_t new_cfg[64];
+  int commit_frame[64];
+  int commit_id[64];
+  longint commit_done[64];
+  control_read_t reads[$];
+  md_apb_t result;
+  md_dec_t d;
+  md_dec_t first_of_frame;
+  md_dec_t last_of_frame;
+  md_dec_t applying;
+  md_block_t b;
+  longint start;
+  longint applied;
+  int expected;
+  int s;
+
+  md_record(1'b1);
+  md_table_load(1, 0, control_rate_set(1));
+  md_table_load(1, 1, control_rate_set(2));
+  foreach (streams[i]) begin
+    s = streams[i];
+    old_cfg[s] = control_cfg(s, 0);
+    new_cfg[s] = control_cfg(s + 20, s % 2);
+    commit_frame[s] = (s % 4) < 2 ? 1 : 2;
+    md_stream_setup(s, s % 4, old_cfg[s]);
+  end
+
+  // TRAFFIC
+  // Slot n of port p starts at start + 50 n + 12 p, and frame f of a port holds slots 8 f to
+  // 8 f + 7, block k of its stream j in slot 8 f + 2 k + j.
+  start = md_cycle() + 50;
+  for (int f = 0; f < 4; f++) begin
+    for (int k = 0; k < 4; k++) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          s = streams[2 * p + j];
+          b = control_block(s, f, k, 1 + (k + j + f) % 3);
+          b.at_cycle = start + 50 * (8 * f + 2 * k + j) + 12 * p;
+          md_send(p, b);
+        end
+      end
+    end
+  end
+
+  // COMMITS AND READS
+  // Accesses go out in the order posted, so they are posted in time order. Commits complete in
+  // the middle of frame 1 (ports 0 and 1) or frame 2 (ports 2 and 3), and the reads at the
+  // boundary fall one and two cycles after the first beat of the next frame.
+  for (int group = 0; group < 2; group++) begin
+    longint frame_start;
+    frame_start = start + 400 * (group + 1);
+    for (int i = 4 * group; i < 4 * group + 4; i++) begin
+      s = streams[i];
+      commit_id[s] = control_post_commit(s, s % 4, new_cfg[s], i == 4 * group ? frame_start + 110 : -1);
+    end
+    for (int i = 4 * group; i < 4 * group + 4; i++) begin
+      control_post_read(reads, streams[i], 0, i == 4 * group ? frame_start + 250 : -1);
+      control_post_read(reads, streams[i], -1, -1);
+    end
+    for (int j = 0; j < 2; j++) begin
+      for (int p = 2 * group; p < 2 * group + 2; p++) begin
+        longint boundary;
+        s = streams[2 * p + j];
+        boundary = frame_start + 400 + 50 * j + 12 * p;
+        control_post_read(reads, s, j == 0 ? 0 : -1, boundary + 1 + p % 2, boundary);
+      end
+    end
+    for (int i = 4 * group; i < 4 * group + 4; i++) begin
+      for (int word = -1; word < 5; word++) begin
+        control_post_read(reads, streams[i], word,
+                          i == 4 * group && word == -1 ? frame_start + 480 : -1);
+      end
+    end
+  end
+  md_wait_idle();
+
+  // COMMIT PLACEMENT
+  foreach (streams[i]) begin
+    s = streams[i];
+    md_apb_wait(commit_id[s], result);
+    commit_done[s] = result.done_cycle;
+    if (!control_decision(s, commit_frame[s], 0, "commit placement", first_of_frame)) continue;
+    if (!control_decision(s, commit_frame[s], 3, "commit placement", last_of_frame)) continue;
+    if (!control_decision(s, commit_frame[s] + 1, 0, "commit placement", applying)) continue;
+    control_check(result.done_cycle > first_of_frame.first_cycle &&
+                  result.done_cycle < last_of_frame.first_cycle,
+                  $sformatf("commit of stream %0d completed @%0d, outside frame %0d (@%0d to @%0d)",
+                            s, result.done_cycle, commit_frame[s], first_of_frame.first_cycle,
+                            last_of_frame.first_cycle));
+  end
+
+  // CONFIGURATION OF EVERY BLOCK
+  foreach (streams[i]) begin
+    s = streams[i];
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < 4; k++) begin
+        if (f > commit_frame[s])
+          control_expect_factor(s, f, k, new_cfg[s], old_cfg[s], "block after the commit's frame boundary");
+        else
+          control_expect_factor(s, f, k, old_cfg[s], new_cfg[s], "block before the commit's frame boundary");
+      end
+    end
+  end
+
+  // READS AGAINST THE BOUNDARY
+  // The block that applies the commit completes it at the end of the cycle after its first beat,
+  // and a read returns the state at the start of its first access cycle.
+  foreach (reads[i]) begin
+    s = reads[i].stream;
+    md_apb_wait(reads[i].id, result);
+    if (!control_decision(s, commit_frame[s] + 1, 0, "read placement", applying)) continue;
+    applied = applying.first_cycle + 2;
+    if (reads[i].planned >= 0) begin
+      control_expect_meeting($sformatf("first block of frame %0d of stream %0d", commit_frame[s] + 1,
+                                       s), applying.first_cycle, reads[i].boundary);
+      control_expect_meeting($sformatf("read of stream %0d, %0d cycles after that block", s,
+                                       reads[i].planned - reads[i].boundary),
+                             result.first_cycle, reads[i].planned);
+    end
+    if (reads[i].word < 0) begin
+      expected = control_ctrl_word(1, s % 4,
+                                   result.first_cycle > commit_done[s] && result.first_cycle < applied);
+    end else begin
+      expected = control_cfg_word(result.first_cycle < applied ? old_cfg[s] : new_cfg[s],
+                                  reads[i].word);
+    end
+    control_check(result.rdata == expected,
+                  $sformatf("read of stream %0d %s @%0d: 0x%08h, expected 0x%08h (commit @%0d, applied @%0d)",
+                            s, reads[i].word < 0 ? "STREAM_CTRL" : $sformatf("ACTIVE word %0d", reads[i].word),
+                            result.first_cycle, result.rdata, expected, commit_done[s], applied));
+  end
+
+  control_test_stray_commit();
+endtask
+
+// A wrong-port block and bad headers of stream 5 with a new frame index, while its commit is
+// pending, leave the commit pending and the frame whole. A FORMAT block with a good header
+// applies it and sets the frame index.
+task automatic control_test_stray_commit();
+  md_cfg_t a;
+  md_cfg_t b;
+  md_cfg_t c;
+  md_block_t blk;
+  md_apb_t ignored;
+
+  a = control_cfg(5, 0);
+  b = control_cfg(25, 1);
+  c = control_cfg(27, 0);
+  md_stream_setup(5, 0, a);
+  control_send_alone(0, control_block(5, 10, 0, 2));
+  control_send_alone(0, control_block(5, 10, 1, 3));
+  md_apb_wait(control_post_commit(5, 0, b), ignored);
+  control_expect_ctrl(5, 1'b1, 0, 1'b1, "commit of stream 5 pending");
+
+  control_send_alone(2, control_block(5, 0, 50, 2));
+  blk = control_block(5, 11, 51, 1);
+  blk.qp = 60;
+  control_send_alone(0, blk);
+  blk = control_block(5, 11, 52, 1);
+  blk.count = 0;
+  md_last_at(blk, 11);
+  control_send_alone(0, blk);
+  blk = control_block(5, 12, 53, 1);
+  blk.level = 6;
+  control_send_alone(0, blk);
+  blk = control_block(5, 0, 54, 1);
+  blk.qp = 60;
+  control_send_alone(3, blk);
+  control_expect_status(5, 0, 50, MD_STATUS_WRONG_PORT, "stray block of stream 5 on port 2");
+  control_expect_status(5, 11, 51, MD_STATUS_BAD_QP, "stream 5 block with QP 60");
+  control_expect_status(5, 11, 52, MD_STATUS_BAD_COUNT, "stream 5 block with count 0");
+  control_expect_status(5, 12, 53, MD_STATUS_BAD_LEVEL, "stream 5 block with level 6");
+  control_expect_status(5, 0, 54, MD_STATUS_WRONG_PORT, "stray block of stream 5 on port 3");
+  control_expect_ctrl(5, 1'b1, 0, 1'b1, "commit still pending after stray and bad blocks");
+  control_expect_active(5, a, "commit still pending after stray and bad blocks");
+
+  control_send_alone(0, control_block(5, 10, 2, 2));
+  control_expect_factor(5, 10, 0, a, b, "stream 5 before its commit");
+  control_expect_factor(5, 10, 1, a, b, "stream 5 before its commit");
+  control_expect_factor(5, 10, 2, a, b, "frame 10 of stream 5 after stray and bad blocks");
+  control_expect_ctrl(5, 1'b1, 0, 1'b1, "commit still pending within frame 10");
+
+  blk = control_block(5, 11, 0, 2);
+  md_last_at(blk, 15);
+  control_send_alone(0, blk);
+  control_expect_status(5, 11, 0, MD_STATUS_FORMAT, "malformed block of frame 11 with a good header");
+  control_expect_ctrl(5, 1'b1, 0, 1'b0, "commit applied by a FORMAT block");
+  control_expect_active(5, b, "commit applied by a FORMAT block");
+
+  md_apb_wait(control_post_commit(5, 0, c), ignored);
+  control_send_alone(0, control_block(5, 11, 1, 2));
+  control_expect_factor(5, 11, 1, b, c, "frame 11 continued after its FORMAT block");
+  control_expect_ctrl(5, 1'b1, 0, 1'b1, "second commit pending within frame 11");
+  control_send_alone(0, control_block(5, 12, 0, 2));
+  control_expect_factor(5, 12, 0, c, b, "frame 12 applies the second commit");
+  control_expect_active(5, c, "second commit applied");
+endtask
+
+
 // TEST SELECTION
 task automatic md_control_test(input string name, output bit found);
   found = 1'b1;
@@ -835,6 +1064,7 @@ task automatic md_control_test(input string name, output bit found);
     "md_apb_rules": fork control_test_apb_rules(); join
     "md_errors": fork control_test_errors(); join
     "md_meetings": fork control_test_meetings(); join
+    "md_commit_frames": fork control_test_commit_frames(); join
     default: found = 1'b0;
   endcase
 endtask
