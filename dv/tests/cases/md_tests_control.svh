@@ -1057,6 +1057,89 @@ task automatic control_test_stray_commit();
 endtask
 
 
+// BANK DRAIN
+// Stream 3 alone moves between the banks by commit, and the old bank's table is written, or
+// BANK_STATUS read, in an access placed d cycles after the cycle c + 16, c being the closing
+// beat of the old frame's last block. That block has eight candidates, and the first block of
+// the new frame follows it at once, so its last candidate is still in the lanes when the commit
+// applies.
+task automatic control_test_bank_drain();
+  int offsets[10] = '{-3, -2, -1, 0, 1, 2, 0, 1, 0, 1};
+  bit status_read[10] = '{0, 0, 0, 0, 0, 0, 1, 1, 0, 0};
+  bit closed_early[10] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
+  md_cfg_t old_cfg;
+  md_cfg_t new_cfg;
+  md_block_t previous;
+  md_block_t next;
+  md_apb_t result;
+  md_dec_t closing;
+  md_dec_t opening;
+  longint t0;
+  longint closing_cycle;
+  longint access;
+  int bank;
+  int addr;
+  int word_before;
+  int value;
+  int expected;
+
+  md_record(1'b1);
+  bank = 0;
+  old_cfg = control_cfg(30, bank);
+  md_stream_setup(3, 1, old_cfg);
+  control_send_alone(1, control_block(3, 0, 0, 2));
+
+  foreach (offsets[i]) begin
+    string what;
+    what = $sformatf("%s at c + 16 %s %0d, bank %0d, %s",
+                     status_read[i] ? "BANK_STATUS read" : "table write", offsets[i] < 0 ? "-" : "+",
+                     offsets[i] < 0 ? -offsets[i] : offsets[i], bank,
+                     closed_early[i] ? "closed by an early first beat" : "closed by last");
+    new_cfg = control_cfg(31 + i, 1 - bank);
+    addr = md_table_reg(bank, i % 2, i % 2 ? MD_OFFSET_SIG : MD_OFFSET_MAG);
+    md_apb_read(addr, word_before);
+    value = {8'(250 - i), 8'(201 + 3 * i), 8'(177), 8'(239 - 2 * i)};
+    md_apb_wait(control_post_commit(3, 1, new_cfg), result);
+    control_expect_ctrl(3, 1'b1, 1, 1'b1, {what, ": commit pending"});
+
+    t0 = md_cycle() + 20;
+    previous = control_block(3, i, 1, 8);
+    previous.at_cycle = t0;
+    if (closed_early[i]) md_cut_block(previous, 90);
+    closing_cycle = t0 + (closed_early[i] ? 90 : 95);
+    next = control_block(3, i + 1, 0, 2);
+    md_send(1, previous);
+    md_send(1, next);
+    access = closing_cycle + 16 + offsets[i];
+    md_apb_wait(md_apb_post(~status_read[i], status_read[i] ? MD_REG_BANK_STATUS : addr, value, 'hF,
+                            access), result);
+    md_wait_idle();
+
+    if (control_decision(3, i, 1, what, closing) && control_decision(3, i + 1, 0, what, opening)) begin
+      control_expect_meeting({what, ": closing beat"}, closing.close_cycle, closing_cycle);
+      control_expect_meeting({what, ": first beat of the next frame"}, opening.first_cycle,
+                             closing_cycle + (closed_early[i] ? 0 : 1));
+      control_expect_meeting({what, ": access"}, result.first_cycle, access);
+    end
+    if (status_read[i]) begin
+      expected = (offsets[i] <= 0 ? 1 << bank : 0) | (1 << (1 - bank));
+      control_check(result.rdata == expected, $sformatf("%s: BANK_STATUS 0x%0h, expected 0x%0h",
+                                                        what, result.rdata, expected));
+    end else begin
+      control_check(result.slverr == (offsets[i] <= 0),
+                    $sformatf("%s: %s", what, result.slverr ? "refused" : "accepted"));
+      control_expect_read(addr, offsets[i] <= 0 ? word_before : value, what);
+    end
+    if (closed_early[i]) control_expect_status(3, i, 1, MD_STATUS_FORMAT, what);
+    else control_expect_factor(3, i, 1, old_cfg, new_cfg, {what, ": last block of the old frame"});
+    control_expect_factor(3, i + 1, 0, new_cfg, old_cfg, {what, ": first block of the new frame"});
+    control_expect_active(3, new_cfg, what);
+    old_cfg = new_cfg;
+    bank = 1 - bank;
+  end
+endtask
+
+
 // TEST SELECTION
 task automatic md_control_test(input string name, output bit found);
   found = 1'b1;
@@ -1065,6 +1148,7 @@ task automatic md_control_test(input string name, output bit found);
     "md_errors": fork control_test_errors(); join
     "md_meetings": fork control_test_meetings(); join
     "md_commit_frames": fork control_test_commit_frames(); join
+    "md_bank_drain": fork control_test_bank_drain(); join
     default: found = 1'b0;
   endcase
 endtask
