@@ -1140,6 +1140,107 @@ task automatic control_test_bank_drain();
 endtask
 
 
+// STUCK BANK
+task automatic control_expect_both_refused(input string what);
+  md_rate_set_t reset_set;
+  reset_set = md_default_rate_set();
+  control_expect_read(MD_REG_BANK_STATUS, 'h3, {what, ": BANK_STATUS"});
+  control_expect_write(md_table_reg(0, 0, MD_OFFSET_CBF), 'h0000_3F01, 1'b1, {what, ": bank 0 luma"});
+  control_expect_write(md_table_reg(0, 1, MD_OFFSET_MAG + 8), 'h0102_0304, 1'b1, {what, ": bank 0 chroma"});
+  control_expect_write(md_table_reg(1, 0, MD_OFFSET_LAST), 'h0506_0708, 1'b1, {what, ": bank 1 luma"});
+  control_expect_write(md_table_reg(1, 1, MD_OFFSET_ZERO + 4), 'h090A_0B0C, 1'b1, {what, ": bank 1 chroma"});
+  control_expect_read(md_table_reg(0, 0, MD_OFFSET_CBF), control_set_word(reset_set, 0), what);
+  control_expect_read(md_table_reg(0, 1, MD_OFFSET_MAG + 8), control_set_word(reset_set, 15), what);
+  control_expect_read(md_table_reg(1, 0, MD_OFFSET_LAST), control_set_word(reset_set, 1), what);
+  control_expect_read(md_table_reg(1, 1, MD_OFFSET_ZERO + 4), control_set_word(reset_set, 10), what);
+endtask
+
+task automatic control_test_stuck_bank();
+  int by_port[4][$];
+  md_cfg_t stuck_old;
+  md_cfg_t stuck_new;
+  md_rate_set_t fresh[2];
+  md_block_t b;
+  longint start;
+  md_apb_t ignored;
+  int s;
+  int n;
+
+  md_record(1'b1);
+  stuck_old = control_cfg(40, 0);
+  stuck_new = control_cfg(41, 1);
+  fresh[0] = control_rate_set(5);
+  fresh[1] = control_rate_set(6);
+  for (s = 0; s < 14; s++) begin
+    if (s == 7) continue;
+    md_stream_setup(s, s % 4, control_cfg(50 + s, 1));
+    by_port[s % 4].push_back(s);
+  end
+  md_stream_setup(7, 3, stuck_old);
+  for (int k = 0; k < 3; k++) md_send(3, control_block(7, 0, k, 1 + k));
+  md_wait_idle();
+
+  // STREAM 7 STOPS WITH ITS COMMIT PENDING
+  md_apb_wait(control_post_commit(7, 3, stuck_new), ignored);
+  control_expect_ctrl(7, 1'b1, 3, 1'b1, "commit of stream 7 pending");
+  start = md_cycle() + 20;
+  for (n = 0; n < 50; n++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      s = by_port[p][n % by_port[p].size()];
+      b = control_block(s, n / 8, n, 1 + n % 3);
+      b.at_cycle = start + 40 * n + 10 * p;
+      md_send(p, b);
+    end
+  end
+  md_wait_cycles(100);
+  control_expect_both_refused("both banks held by stream 7");
+  md_wait_cycles(800);
+  control_expect_both_refused("both banks still held 800 cycles later");
+  control_expect_ctrl(7, 1'b1, 3, 1'b1, "commit of stream 7 still pending");
+  control_expect_active(7, stuck_old, "stream 7 still on bank 0");
+
+  // DISABLE FREES BANK 0
+  control_expect_write(md_stream_reg(7, MD_OFFSET_CTRL), control_ctrl_word(0, 3), 1'b0,
+                       "disable of stream 7");
+  control_expect_ctrl(7, 1'b0, 3, 1'b0, "disable of stream 7 applies its commit");
+  control_expect_active(7, stuck_new, "disable of stream 7 applies its commit");
+  control_expect_read(MD_REG_BANK_STATUS, 'h2, "BANK_STATUS after the disable");
+  for (int set = 0; set < 2; set++) begin
+    for (int word = 0; word < 17; word++) begin
+      control_expect_write(md_table_reg(0, set, control_set_offset(word)),
+                           control_set_word(fresh[set], word), 1'b0,
+                           $sformatf("bank 0 set %0d after the disable", set));
+    end
+  end
+  for (int set = 0; set < 2; set++) begin
+    for (int word = 0; word < 17; word++) begin
+      control_expect_read(md_table_reg(0, set, control_set_offset(word)),
+                          control_set_word(fresh[set], word),
+                          $sformatf("bank 0 set %0d after the disable", set));
+    end
+  end
+  control_expect_write(md_table_reg(1, 0, MD_OFFSET_LAST), 'h0506_0708, 1'b1,
+                       "bank 1 still in use after the disable");
+  control_check(md_cycle() < start + 40 * 49, "the checks outlasted the traffic of the other streams");
+  md_wait_idle();
+
+  // STREAM 7 BACK ON THE REWRITTEN BANK
+  md_stream_setup(7, 3, stuck_old);
+  for (int k = 0; k < 3; k++) md_send(3, control_block(7, 1, k, 2 + k));
+  md_wait_idle();
+  for (int k = 0; k < 3; k++) begin
+    control_expect_factor(7, 0, k, stuck_old, stuck_new, "stream 7 before it stopped");
+    control_expect_factor(7, 1, k, stuck_old, stuck_new, "stream 7 on the rewritten bank 0");
+  end
+  foreach (records[i]) begin
+    control_check(records[i].status == MD_STATUS_OK,
+                  $sformatf("stream %0d frame %0d block %0d: status %0d", records[i].stream,
+                            records[i].frame, records[i].block, records[i].status));
+  end
+  control_check(records.size() == 3 + 4 * 50 + 3, $sformatf("%0d decisions recorded", records.size()));
+endtask
+
+
 // TEST SELECTION
 task automatic md_control_test(input string name, output bit found);
   found = 1'b1;
@@ -1149,6 +1250,7 @@ task automatic md_control_test(input string name, output bit found);
     "md_meetings": fork control_test_meetings(); join
     "md_commit_frames": fork control_test_commit_frames(); join
     "md_bank_drain": fork control_test_bank_drain(); join
+    "md_stuck_bank": fork control_test_stuck_bank(); join
     default: found = 1'b0;
   endcase
 endtask
