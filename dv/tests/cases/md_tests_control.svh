@@ -1241,6 +1241,206 @@ task automatic control_test_stuck_bank();
 endtask
 
 
+// ISOLATION
+// Stream 5's events go in the idle part of a slot, so every other stream's beats are offered
+// in the same cycles with and without them.
+typedef struct {
+  int slot;
+  int port;
+  md_block_t b;
+  int stray;  // beats without first instead of b, the last of them with last when odd
+} control_event_t;
+
+function automatic void control_add_event(ref control_event_t events[$], input int slot,
+                                          input int port, input md_block_t b, input int stray = 0);
+  control_event_t e;
+  e.slot = slot;
+  e.port = port;
+  e.b = b;
+  e.stray = stray;
+  events.push_back(e);
+endfunction
+
+function automatic longint control_slot_cycle(longint start, int slot, int port);
+  return start + 64 * slot + 5 * port;
+endfunction
+
+function automatic md_block_t control_header(int stream, int frame, int block, int qp, int level,
+                                            int count, int beats);
+  md_block_t b;
+  b = control_block(stream, frame, block, 1);
+  b.qp = qp;
+  b.level = level;
+  b.count = count;
+  md_last_at(b, beats - 1);
+  return b;
+endfunction
+
+task automatic control_isolation_run(input bit with_events, output md_dec_t kept[$],
+                                     output int error_lo, output int error_hi, output int drops[4],
+                                     output longint start);
+  int by_port[4][$];
+  control_event_t events[$];
+  md_block_t b;
+  md_block_t cut;
+  int s;
+
+  md_reset();
+  md_clear_records();
+  md_record(1'b1);
+  md_table_load(1, 0, control_rate_set(7));
+  md_table_load(1, 1, control_rate_set(8));
+  for (s = 0; s < 16; s++) begin
+    md_stream_setup(s, s % 4, control_cfg(s == 5 ? 65 : 60 + s, s == 5 ? 0 : s % 2));
+    if (s != 5) by_port[s % 4].push_back(s);
+  end
+  start = md_cycle() + 40;
+
+  // STREAM 5
+  if (with_events) begin
+    control_add_event(events, 2, 1, control_block(5, 0, 1000, 1));
+    control_add_event(events, 4, 1, control_block(5, 1, 1001, 1));
+    control_add_event(events, 5, 0, control_block(5, 7, 1020, 1));
+    control_add_event(events, 6, 2, control_header(5, 8, 1021, 60, 0, 1, 12));
+    control_add_event(events, 7, 1, control_header(5, 4, 1030, 58, 0, 1, 12));
+    control_add_event(events, 8, 1, control_header(5, 4, 1031, 30, 0, 0, 1));
+    control_add_event(events, 9, 1, control_header(5, 4, 1032, 30, 7, 1, 12));
+    cut = control_block(5, 1, 1002, 2);
+    md_cut_block(cut, 6);
+    control_add_event(events, 10, 1, cut);
+    control_add_event(events, 10, 1, control_block(5, 1, 1003, 1));
+    b = control_block(5, 1, 1004, 1);
+    md_last_at(b, 5);
+    control_add_event(events, 11, 1, b);
+    b = control_block(5, 1, 1005, 1);
+    b.kind[0] = MD_KIND_UNUSED;
+    control_add_event(events, 12, 1, b);
+    control_add_event(events, 13, 1, b, 3);
+    control_add_event(events, 14, 1, b, 2);
+    control_add_event(events, 16, 1, control_block(5, 2, 1006, 1));
+    cut = control_block(5, 9, 1022, 2);
+    md_cut_block(cut, 5);
+    control_add_event(events, 17, 0, cut);
+    control_add_event(events, 17, 0, control_block(5, 9, 1023, 1));
+    control_add_event(events, 19, 1, control_block(5, 2, 1007, 1));
+    control_add_event(events, 21, 1, control_block(5, 3, 1008, 1));
+    void'(control_post_commit(5, 1, control_cfg(66, 1), control_slot_cycle(start, 3, 0)));
+    void'(control_post_commit(5, 1, control_cfg(67, 0), control_slot_cycle(start, 15, 0)));
+    void'(md_apb_post(1'b1, md_stream_reg(5, MD_OFFSET_CTRL), control_ctrl_word(0, 1), 'hF,
+                      control_slot_cycle(start, 18, 0)));
+    void'(md_apb_post(1'b1, md_stream_reg(5, MD_OFFSET_CTRL), control_ctrl_word(1, 1), 'hF,
+                      control_slot_cycle(start, 20, 0)));
+  end
+
+  // TRAFFIC
+  // A slot is 64 cycles. The other streams' blocks of at most 36 beats open it, and stream 5's
+  // events start 41 cycles in and end before the next slot.
+  for (int n = 0; n < 36; n++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      s = by_port[p][n % by_port[p].size()];
+      b = control_block(s, n / 12, n, 1 + (n + p) % 3);
+      b.at_cycle = control_slot_cycle(start, n, p);
+      md_send(p, b);
+      foreach (events[k]) begin
+        if (events[k].slot != n || events[k].port != p) continue;
+        if (events[k].stray > 0) begin
+          md_send_stray(p, events[k].stray, events[k].stray % 2, control_slot_cycle(start, n, p) + 41);
+        end else begin
+          b = events[k].b;
+          b.at_cycle = control_slot_cycle(start, n, p) + 41;
+          md_send(p, b);
+        end
+      end
+    end
+  end
+  md_wait_idle();
+
+  kept = records;
+  md_apb_read(MD_REG_ERR_STATUS_LO, error_lo);
+  md_apb_read(MD_REG_ERR_STATUS_HI, error_hi);
+  for (int p = 0; p < NUM_PORTS; p++) md_apb_read(md_drop_reg(p), drops[p]);
+endtask
+
+task automatic control_test_isolation();
+  md_dec_t clean[$];
+  md_dec_t busy[$];
+  md_dec_t clean_others[$];
+  md_dec_t busy_others[$];
+  int error_lo[2];
+  int error_hi[2];
+  int drops[2][4];
+  longint start[2];
+  int expected_status[int];
+  md_dec_t d;
+
+  control_isolation_run(1'b0, clean, error_lo[0], error_hi[0], drops[0], start[0]);
+  control_isolation_run(1'b1, busy, error_lo[1], error_hi[1], drops[1], start[1]);
+
+  // OTHER STREAMS
+  foreach (clean[i]) if (clean[i].stream != 5) clean_others.push_back(clean[i]);
+  foreach (busy[i]) if (busy[i].stream != 5) busy_others.push_back(busy[i]);
+  control_check(clean_others.size() == 4 * 36 && clean.size() == 4 * 36,
+                $sformatf("clean run: %0d decisions, %0d of other streams", clean.size(),
+                          clean_others.size()));
+  void'(md_compare_records(clean_others, busy_others, "other streams with and without stream 5's events"));
+  for (int i = 0; i < clean_others.size() && i < busy_others.size(); i++) begin
+    if (clean_others[i].port != busy_others[i].port) continue;
+    control_check(clean_others[i].first_cycle - start[0] == busy_others[i].first_cycle - start[1] &&
+                  clean_others[i].close_cycle - start[0] == busy_others[i].close_cycle - start[1],
+                  $sformatf("stream %0d block %0d accepted @%0d to @%0d of the clean run's slot, @%0d to @%0d with events",
+                            clean_others[i].stream, clean_others[i].block,
+                            clean_others[i].first_cycle - start[0], clean_others[i].close_cycle - start[0],
+                            busy_others[i].first_cycle - start[1], busy_others[i].close_cycle - start[1]));
+  end
+  control_check(error_lo[0] == 0 && error_hi[0] == 0,
+                $sformatf("clean run: ERR_STATUS 0x%08h_%08h", error_hi[0], error_lo[0]));
+  control_check(error_lo[1] == (1 << 5) && error_hi[1] == 0,
+                $sformatf("run with events: ERR_STATUS 0x%08h_%08h, only stream 5 expected",
+                          error_hi[1], error_lo[1]));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    control_check(drops[0][p] == 0 && drops[1][p] == (p == 1 ? 5 : 0),
+                  $sformatf("DROP_COUNT of port %0d: %0d clean, %0d with events", p, drops[0][p],
+                            drops[1][p]));
+  end
+
+  // STREAM 5
+  expected_status[1000] = MD_STATUS_OK;
+  expected_status[1001] = MD_STATUS_OK;
+  expected_status[1002] = MD_STATUS_FORMAT;
+  expected_status[1003] = MD_STATUS_OK;
+  expected_status[1004] = MD_STATUS_FORMAT;
+  expected_status[1005] = MD_STATUS_FORMAT;
+  expected_status[1006] = MD_STATUS_OK;
+  expected_status[1007] = MD_STATUS_DISABLED;
+  expected_status[1008] = MD_STATUS_OK;
+  expected_status[1020] = MD_STATUS_WRONG_PORT;
+  expected_status[1021] = MD_STATUS_WRONG_PORT;
+  expected_status[1022] = MD_STATUS_WRONG_PORT;
+  expected_status[1023] = MD_STATUS_WRONG_PORT;
+  expected_status[1030] = MD_STATUS_BAD_QP;
+  expected_status[1031] = MD_STATUS_BAD_COUNT;
+  expected_status[1032] = MD_STATUS_BAD_LEVEL;
+  foreach (busy[i]) begin
+    if (busy[i].stream != 5) continue;
+    if (!expected_status.exists(busy[i].block)) begin
+      md_fail($sformatf("stream 5 block %0d not sent", busy[i].block));
+      continue;
+    end
+    control_check(busy[i].status == expected_status[busy[i].block],
+                  $sformatf("stream 5 block %0d: status %0d, expected %0d", busy[i].block,
+                            busy[i].status, expected_status[busy[i].block]));
+    expected_status.delete(busy[i].block);
+  end
+  foreach (expected_status[block]) md_fail($sformatf("stream 5 block %0d has no decision", block));
+  records = busy;
+  control_expect_factor(5, 0, 1000, control_cfg(65, 0), control_cfg(66, 1), "stream 5 before its commit");
+  control_expect_factor(5, 1, 1001, control_cfg(66, 1), control_cfg(65, 0), "stream 5 moved to bank 1");
+  control_expect_factor(5, 1, 1003, control_cfg(66, 1), control_cfg(65, 0), "stream 5 on bank 1");
+  control_expect_factor(5, 2, 1006, control_cfg(67, 0), control_cfg(66, 1), "stream 5 back on bank 0");
+  control_expect_factor(5, 3, 1008, control_cfg(67, 0), control_cfg(66, 1), "stream 5 enabled again");
+endtask
+
+
 // TEST SELECTION
 task automatic md_control_test(input string name, output bit found);
   found = 1'b1;
@@ -1251,6 +1451,7 @@ task automatic md_control_test(input string name, output bit found);
     "md_commit_frames": fork control_test_commit_frames(); join
     "md_bank_drain": fork control_test_bank_drain(); join
     "md_stuck_bank": fork control_test_stuck_bank(); join
+    "md_isolation": fork control_test_isolation(); join
     default: found = 1'b0;
   endcase
 endtask
