@@ -410,7 +410,10 @@ Errors and interrupt
 ~~~~~~~~~~~~~~~~~~~~
 
 A stream's error bit is set at the end of cycle c + 1 for a block closed in
-cycle c with a status other than OK. A write that clears the bit in the same
+cycle c with a status other than OK. An early first beat that is also a
+``last`` beat closes two blocks in one cycle. The second, the one-beat block it
+opens, is handled a cycle later and sets its error bit at the end of cycle
+c + 2. A write that clears the bit in the same
 cycle leaves it set. ``md_host_irq`` is high in cycle t + 1 when any error bit
 and its enable are both set at the start of cycle t. A dropped beat accepted in
 cycle t is counted at the end of cycle t + 1. ``DROP_COUNT`` saturates at
