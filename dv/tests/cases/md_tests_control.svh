@@ -620,6 +620,31 @@ task automatic control_test_errors();
   control_expect_irq(t + 4, 1'b0, "bit cleared the cycle after it was set");
   md_wait_idle();
   control_expect_read(MD_REG_ERR_STATUS_LO, error_lo, "bit cleared the cycle after it was set");
+
+  // EARLY FIRST BEAT THAT IS ALSO LAST
+  // The one-beat block opened in cycle c sets its bit at the end of c + 2, so a clear completing
+  // then leaves it set.
+  control_write_done(MD_REG_ERR_STATUS_LO, -1, done);
+  control_write_done(MD_REG_ERR_ENABLE_LO, 1 << 20, done);
+  t = md_cycle() + 10;
+  b = control_block(3, 0, number++, 2);
+  md_cut_block(b, 10);
+  b.at_cycle = t;
+  md_send(0, b);
+  md_send(0, control_bad_block(20, number++, 30, 0, 1, 1));
+  control_write_done(MD_REG_ERR_STATUS_LO, 1 << 20, done, t + 11);
+  control_expect_irq(t + 13, 1'b0, "bit of the one-beat block not yet seen");
+  control_expect_irq(t + 14, 1'b1, "bit of the one-beat block set at the end of c + 2");
+  md_wait_idle();
+  control_expect_status(3, 0, number - 2, MD_STATUS_FORMAT, "block closed by a first and last beat");
+  control_expect_status(20, 0, number - 1, MD_STATUS_DISABLED, "one-beat block opened early");
+  if (control_decision(20, 0, number - 1, "one-beat block opened early", d))
+    control_expect_meeting("one-beat block closing the block before it", d.first_cycle, t + 10);
+  control_expect_read(MD_REG_ERR_STATUS_LO, (1 << 3) | (1 << 20),
+                      "clear at c + 2 of the one-beat block's bit");
+  control_write_done(MD_REG_ERR_STATUS_LO, -1, done);
+  control_expect_irq(done + 2, 1'b0, "every bit of ERR_STATUS_LO cleared");
+  error_lo = 0;
   control_write_done(MD_REG_ERR_ENABLE_LO, 0, done);
   control_write_done(MD_REG_ERR_ENABLE_HI, 0, done);
 
