@@ -1124,8 +1124,14 @@ task automatic control_test_bank_drain();
     addr = md_table_reg(bank, i % 2, i % 2 ? MD_OFFSET_SIG : MD_OFFSET_MAG);
     md_apb_read(addr, word_before);
     value = {8'(250 - i), 8'(201 + 3 * i), 8'(177), 8'(239 - 2 * i)};
+    control_expect_read(MD_REG_BANK_STATUS, 1 << bank, {what, ": stream 3 alone on its bank"});
+    control_expect_write(md_table_reg(1 - bank, 0, MD_OFFSET_ZERO + 4 * (i % 4)), value ^ 'h3C3C_3C3C,
+                         1'b0, {what, ": new bank before the commit"});
     md_apb_wait(control_post_commit(3, 1, new_cfg), result);
     control_expect_ctrl(3, 1'b1, 1, 1'b1, {what, ": commit pending"});
+    control_expect_read(MD_REG_BANK_STATUS, 'h3, {what, ": new bank held by the pending commit"});
+    control_expect_write(md_table_reg(1 - bank, 1, MD_OFFSET_ZERO), value, 1'b1,
+                         {what, ": new bank with the commit pending"});
 
     t0 = md_cycle() + 20;
     previous = control_block(3, i, 1, 8);
