@@ -640,7 +640,8 @@ are unlisted addresses.
      - Tmag[i], likewise
      - 16 + 14i
 
-Every table word reads back what was written. A table write while its bank is
+Every table entry reads back what was written, and bits 31:16 of the Tcbf
+word read 0. A table write while its bank is
 in use completes with ``apb_pslverr`` and changes nothing.
 
 Reduced builds

@@ -719,7 +719,7 @@ static void decide(const block_state* b, decision* d) {
   }
 }
 
-static void close_block(int port, long long cycle, int by_last) {
+static void close_block(int port, long long cycle, int by_last, int error_delay) {
   port_state* p = &model.ports[port];
   block_state* b = &p->block;
   decision* d;
@@ -730,7 +730,7 @@ static void close_block(int port, long long cycle, int by_last) {
     if (cycle > p->last_close[b->bank]) p->last_close[b->bank] = cycle;
   }
   if (b->status != STATUS_OK && b->stream < model.num_streams)
-    schedule(cycle + 1, EFFECT_ERROR, b->stream);
+    schedule(cycle + error_delay, EFFECT_ERROR, b->stream);
 
   if (p->queue_count == QUEUE_DEPTH) {
     fault("decision queue overflows, the oldest decision is lost", cycle);
@@ -751,6 +751,7 @@ static void close_block(int port, long long cycle, int by_last) {
 void mdm_beat(long long cycle, int port, int first, int last, int stream, int frame, int block,
               int qp, int level, int count, int kind, int side, const int* residual) {
   port_state* p;
+  int early = 0;
 
   if (port < 0 || port >= model.num_ports) {
     fault("beat on a port outside the build", cycle);
@@ -761,7 +762,8 @@ void mdm_beat(long long cycle, int port, int first, int last, int stream, int fr
   p = &model.ports[port];
 
   if (first) {
-    if (p->inside) close_block(port, cycle, 0);
+    early = p->inside;
+    if (p->inside) close_block(port, cycle, 0, 1);
     open_block(port, cycle, stream & 0x3F, frame & 0xFFFF, block & 0x3FFFF, qp & 0x3F, level & 7,
                count & 0xF);
   } else if (!p->inside) {
@@ -770,7 +772,8 @@ void mdm_beat(long long cycle, int port, int first, int last, int stream, int fr
   }
 
   take_beat(&p->block, kind & 3, side & 0xFFFF, residual);
-  if (last) close_block(port, cycle, 1);
+  // The one-beat block that an early last beat opens is handled a cycle later.
+  if (last) close_block(port, cycle, 1, early ? 2 : 1);
 }
 
 int mdm_decision(int port, int* stream, int* frame, int* block, int* status, int* best,
