@@ -207,18 +207,6 @@ function automatic void control_expect_meeting(string what, longint first, longi
   end
 endfunction
 
-task automatic control_wait_decision(int stream, int frame, int block);
-  bit seen;
-  do begin
-    @(negedge clk);
-    seen = 1'b0;
-    foreach (records[i]) begin
-      if (records[i].stream == stream && records[i].frame == frame && records[i].block == block)
-        seen = 1'b1;
-    end
-  end while (!seen);
-endtask
-
 // APB RULES
 task automatic control_test_apb_rules();
   int unlisted[] = '{'h0008, 'h000C, 'h0034, 'h0040, 'h0FFC,
@@ -667,11 +655,11 @@ task automatic control_test_errors();
   control_expect_read(md_drop_reg(3), 3, "DROP_COUNT of port 3 after port 2's clear");
 
   // CLEAR AND DROP IN ONE CYCLE
-  // A drop accepted in cycle t counts at the end of t + 1, after a clear completing then.
+  // A drop accepted in cycle t counts at the end of t + 1, after a clear completing then. A
+  // stray beat a few cycles earlier makes sure the clear has something to clear.
   for (int offset = 0; offset < 3; offset++) begin
-    int previous;
-    md_apb_read(md_drop_reg(2), previous);
     t = md_cycle() + 10;
+    md_send_stray(2, 1, 1'b0, t - 5);
     md_send_stray(2, 1, 1'b0, t);
     md_apb_wait(md_apb_post(1'b1, md_drop_reg(2), 0, 'hF, t + offset - 1), result);
     control_expect_meeting($sformatf("stray beat and DROP_COUNT clear completing %0d cycles later", offset),
