@@ -8,5 +8,7 @@ rtl/mrc_md_inv.sv
 rtl/mrc_md_lane.sv
 rtl/mrc_md_port.sv
 rtl/mrc_md_cost.sv
+rtl/mrc_md_regs_stream.sv
+rtl/mrc_md_regs_tables.sv
 rtl/mrc_md_regs.sv
 rtl/mrc_md_top.sv
