@@ -528,8 +528,9 @@ Every access takes one wait state: ``apb_pready`` is low in the first cycle of
 the access phase and high in the second, the completion cycle. A read returns
 the value at the start of the first cycle of the access phase, and whether a
 write is refused is decided on the state at that same point. A write that is
-not refused takes effect at the end of its completion cycle. Reads of unused
-bits return 0.
+not refused takes effect at the end of its completion cycle. An access phase
+that begins in cycle 0 completes normally, even when its setup cycle fell in
+reset. Reads of unused bits return 0.
 An access to an address not listed completes with ``apb_pslverr`` high, has no
 effect and reads 0. A write to a read-only register is ignored without error.
 ``apb_pstrb`` is used by rate-table writes, where it selects the bytes written,
