@@ -316,40 +316,37 @@ module mrc_md_regs
   // APB SEQUENCE
   // The address is decoded in the setup cycle, the read data and refusal are
   // registered in the first access cycle, and PREADY rises in the second.
+  // The access flops have no reset, so that an access phase in the first
+  // cycle after reset finds the decode of a setup cycle that fell in reset.
+  logic apb_decide;
+
+  assign apb_decide = (apb_state_q == APB_DECIDE) ||
+      ((apb_state_q == APB_IDLE) && apb_psel && apb_penable);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_state_q <= APB_IDLE;
-      access_q <= '0;
-      access_write_q <= 1'b0;
       prdata_q <= '0;
       pready_q <= 1'b0;
       pslverr_q <= 1'b0;
-    end else begin
-      case (apb_state_q)
-        APB_IDLE: begin
-          if (apb_psel && !apb_penable) begin
-            access_q <= decode(apb_paddr[15:2]);
-            access_write_q <= apb_pwrite;
-            apb_state_q <= APB_DECIDE;
-          end
-        end
-        APB_DECIDE: begin
-          prdata_q <= access_write_q ? '0 : read_data;
-          pready_q <= 1'b1;
-          pslverr_q <= refused;
-          apb_state_q <= APB_COMPLETE;
-        end
-        default: begin
-          pready_q <= 1'b0;
-          pslverr_q <= 1'b0;
-          apb_state_q <= APB_IDLE;
-        end
-      endcase
+    end else if (apb_decide) begin
+      prdata_q <= access_write_q ? '0 : read_data;
+      pready_q <= 1'b1;
+      pslverr_q <= refused;
+      apb_state_q <= APB_COMPLETE;
+    end else if (apb_state_q == APB_COMPLETE) begin
+      pready_q <= 1'b0;
+      pslverr_q <= 1'b0;
+      apb_state_q <= APB_IDLE;
+    end else if (apb_psel && !apb_penable) begin
+      apb_state_q <= APB_DECIDE;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((apb_state_q == APB_IDLE) && apb_psel && !apb_penable) begin
+    if (apb_psel && !apb_penable) begin
+      access_q <= decode(apb_paddr[15:2]);
+      access_write_q <= apb_pwrite;
       wdata_q <= apb_pwdata;
       wstrb_q <= apb_pstrb;
     end
