@@ -55,7 +55,7 @@ module mrc_md_regs
   localparam logic [STREAM_WORD_W-1:0] STREAM_SHADOW_LAST = 4'h5;
   localparam logic [STREAM_WORD_W-1:0] STREAM_ACTIVE_FIRST = 4'h9;
   localparam logic [STREAM_WORD_W-1:0] STREAM_ACTIVE_LAST = 4'hD;
-  localparam logic [TABLE_WORD_W-1:0] TABLE_FIRST = 5'd4;  // after word 0, the flags word
+  localparam logic [TABLE_WORD_W-1:0] TABLE_FIRST = 5'd4;  // word 0 holds Tcbf0 and Tcbf1
   localparam logic [TABLE_WORD_W-1:0] TABLE_LAST = 5'd19;
 
   // ACCESS
