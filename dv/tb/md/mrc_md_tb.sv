@@ -44,10 +44,15 @@ module mrc_md_tb #(
   mrc_md_dec_t [NUM_PORTS-1:0] md_pipe_dec;
   logic md_host_irq;
 
+  // A synthesized netlist has no parameters and is built at the package sizes.
+`ifdef MRC_GATES
+  mrc_md_top u_dut (
+`else
   mrc_md_top #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_STREAMS(NUM_STREAMS)
   ) u_dut (
+`endif
       .clk               (clk),
       .rst_n             (rst_n),
       .apb_psel          (apb_psel),
