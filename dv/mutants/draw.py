@@ -43,6 +43,16 @@ UNIT_FILES = [
     ("mrc_alloc", "rtl/mrc_alloc_budget.sv"),
     ("mrc_alloc", "rtl/mrc_alloc_split.sv"),
     ("mrc_alloc", "rtl/mrc_alloc_qp.sv"),
+    ("mrc_md_lane", "rtl/mrc_md_fwd.sv"),
+    ("mrc_md_lane", "rtl/mrc_md_quant.sv"),
+    ("mrc_md_lane", "rtl/mrc_md_rate.sv"),
+    ("mrc_md_lane", "rtl/mrc_md_inv.sv"),
+    ("mrc_md_lane", "rtl/mrc_md_lane.sv"),
+    ("mrc_md_port", "rtl/mrc_md_port.sv"),
+    ("mrc_md_cost", "rtl/mrc_md_cost.sv"),
+    ("mrc_md_regs", "rtl/mrc_md_regs.sv"),
+    ("mrc_md_regs", "rtl/mrc_md_regs_stream.sv"),
+    ("mrc_md_regs", "rtl/mrc_md_regs_tables.sv"),
 ]
 
 # Each draw has its own seed text and units. A later draw adds a line here and
@@ -52,6 +62,8 @@ DRAWS = {
         "units": ["mrc_arb", "mrc_blk", "mrc_ledger", "mrc_ctx", "mrc_regs"]},
     2: {"seed": "minnow-rc mutation draw 2", "control": 17, "data": 17,
         "units": ["mrc_fit", "mrc_alloc"]},
+    3: {"seed": "minnow-rc mutation draw 3", "control": 15, "data": 15,
+        "units": ["mrc_md_lane", "mrc_md_port", "mrc_md_cost", "mrc_md_regs"]},
 }
 
 COLUMNS = ["id", "draw", "unit", "file", "line", "class", "operator", "test",
@@ -511,8 +523,10 @@ def main():
                 strata.setdefault((name, kind), []).append(line)
     picked = []
     for kind in ("control", "data"):
-        counts = {name: len(strata.get((name, kind), [])) for name in files}
-        counts = {name: count for name, count in counts.items() if count}
+        # A file none of whose lines of the class has a fault site could never fill its
+        # share, so it takes none.
+        counts = {name: len(strata.get((name, kind), [])) for name in files
+                  if any(line.sites for line in strata.get((name, kind), []))}
         for name, quota in quotas(counts, draw[kind]).items():
             seed = f"{draw['seed']}/{name}/{kind}"
             order = shuffle(strata[(name, kind)], seed, work)
@@ -532,7 +546,8 @@ def main():
 
     unit_order = [name for _, name in UNIT_FILES]
     picked.sort(key=lambda item: (unit_order.index(item[1]), item[2].number))
-    number = len(rows)
+    # Ids of rows that left the table are not used again.
+    number = max((int(row["id"][1:]) for row in rows), default=0)
     for unit, name, line, kind, (operator, _, new) in picked:
         number += 1
         rows.append({

@@ -16,8 +16,11 @@ from draw import read_table  # noqa: E402
 from run_tests import FAIL_PATTERN, group_timer, judge, read_test_list  # noqa: E402
 from schedule import JobSlots, longest_first, read_times, run_in_order  # noqa: E402
 
-# Unit testbenches a row may name as unit/NAME, each run with seed 1.
+# Unit testbenches a row may name as unit/NAME, each run with seed 1. A testbench whose tests
+# have names of their own is named as unit/NAME/TEST, which runs the first seed of TEST in the
+# testbench's list.
 UNIT_SEED = 1
+UNIT_LISTS = ROOT / "dv" / "unit"
 
 # Folders copied for every run. The model's register header check includes
 # the software header from sw/.
@@ -114,10 +117,20 @@ def fill(template, test, seed, plusargs, options):
 def resolve(test, suites, top_tests, md_tests):
     """Suite, test name, seed and plusargs of a test column entry."""
     if test.startswith("unit/"):
-        name = test.split("/", 1)[1]
+        name, _, case = test.split("/", 1)[1].partition("/")
         if name not in suites:
             raise RowError(f"no unit testbench {name}")
-        return name, name, UNIT_SEED, ()
+        if not case:
+            return name, name, UNIT_SEED, ()
+        bench_list = UNIT_LISTS / name / "list"
+        if not bench_list.exists():
+            raise RowError(f"unit testbench {name} has no list")
+        listed = [(seed, plusargs) for listed_name, seed, plusargs
+                  in read_test_list(bench_list) if listed_name == case]
+        if not listed:
+            raise RowError(f"test {case} is not in the list of unit testbench {name}")
+        seed, plusargs = listed[0]
+        return name, case, seed, tuple(plusargs)
     if test.startswith("md/"):
         name = test.split("/", 1)[1]
         if "md-top" not in suites:
