@@ -148,6 +148,7 @@ typedef struct {
   uint32_t level;
   int closed;
   long long end_cycle, timeout_cycle;
+  long long job_due;                  // frame end plus the guard in force then
   int64_t alloc;
   int64_t committed;
   int64_t counted_alloc;
@@ -907,8 +908,9 @@ static void alloc_step1_commit(stream_state* s, uint64_t record, long long cycle
 
 // FRAME END AND JOBS
 // A job finishes within 64 job times of its frame's completion. The model
-// runs it at the completion and leaves its effects on JOB_FRAME and
-// CTRL.commit open for that long, or for GUARD_CYCLES if that is shorter.
+// runs it at the completion and leaves JOB_FRAME and CTRL.commit open until
+// both the guard after the frame end and that window have passed, with the
+// window cut to GUARD_CYCLES when the guard is shorter.
 #define JOB_WINDOW_CYCLES (64LL * 262)
 
 static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long cycle) {
@@ -930,8 +932,9 @@ static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long c
   alloc_charge(s, lf->frame, bits);
   prepare_record(s, lf->frame + 2, cycle);
 
-  s->job_pending_until =
-      max64(s->job_pending_until, cycle + min64(guard_wait(), JOB_WINDOW_CYCLES));
+  s->job_frame_word = 0x80000000u | (uint32_t)(lf->frame & 0xFFFF);
+  s->job_frame_uncertain = 0;
+  s->job_pending_until = max64(lf->job_due, cycle + min64(guard_wait(), JOB_WINDOW_CYCLES));
   if (s->commit_pending && s->commit_clear_known && lf->frame == s->commit_clear_frame) {
     s->commit_pending = 0;
     s->commit_unknown_until = s->job_pending_until;
@@ -972,9 +975,7 @@ static void take_frame_end(stream_state* s, long long cycle) {
   closing->closed = 1;
   closing->end_cycle = cycle;
   closing->timeout_cycle = cycle + model.regs.fb_timeout;
-  s->job_frame_word = 0x80000000u | (uint32_t)(closing->frame & 0xFFFF);
-  s->job_pending_until = cycle + guard_wait();
-  s->job_frame_uncertain = 0;
+  closing->job_due = cycle + guard_wait();
   trace(s, cycle, "frame end %llu taken, count %u alloc %lld fullness %lld",
         (unsigned long long)s->frame, closing->count, (long long)closing->alloc,
         (long long)s->fullness);

@@ -1127,7 +1127,8 @@ static void test_allocation(void) {
 // COMMIT GROUPS
 // G = 4 and two HGOPs per period. A commit written during frame 5 is carried
 // by frame end 5, both groups apply at record 8 (job 6), and CTRL.commit
-// clears with job 7.
+// clears with job 7. Its LOOP_CTRL comes with the weights and limits, and the
+// fit of job 7 still reads the limits of frame 7.
 static void test_commit(void) {
   begin_case("commit");
   mrcm_init(4, 64);
@@ -1142,6 +1143,7 @@ static void test_commit(void) {
   for (int f = 0; f < 9; f++) {
     long long end = 220 + 200 * f;
     if (f == 5) {
+      write_ok(end - 102, stream_addr(7, 0x24), 0x000F0C05u);
       write_ok(end - 100, stream_addr(7, 0x00), 0x02280A21u);
       write_ok(end - 98, stream_addr(7, 0x04), 0x02000014u);
       write_ok(end - 96, stream_addr(7, 0x40), 5);
@@ -1161,6 +1163,8 @@ static void test_commit(void) {
              0);
     }
     frame_end(end, 1ull << 7);
+    if (f == 7) expect("loop limits of job 7", model.job_loop_ctrl, 0x00084810u);
+    if (f == 8) expect("loop limits of job 8", model.job_loop_ctrl, 0x000F0C05u);
   }
 
   const frame_record* before = find_record(&model.streams[7], 7);
@@ -1169,6 +1173,8 @@ static void test_commit(void) {
   expect("record 7 N", before ? before->blocks : 0, 10);
   expect("record 8 qp_max", after ? after->qp_max : 0, 40);
   expect("record 8 N", after ? after->blocks : 0, 20);
+  expect("record 7 LOOP_CTRL", before ? before->loop_ctrl : 0, 0x00084810u);
+  expect("record 8 LOOP_CTRL", after ? after->loop_ctrl : 0, 0x000F0C05u);
   expect("protocol faults", mrcm_protocol_faults(), 0);
   end_case();
 }
@@ -1388,6 +1394,184 @@ static void test_signed_buffer(void) {
   end_case();
 }
 
+// PER-STREAM LOOP LIMITS
+// Streams 6 and 7 run the G = 4 stream of the allocation case side by side,
+// stream 7 with target_spread 0. Record 3 of level 2 takes what record 2
+// left of Rem[2], 667 - 333 = 334, on stream 6, and Tmid[2] = 333 on stream
+// 7. Each job fits with the limits of its own stream's frame.
+static void test_stream_loop_limits(void) {
+  begin_case("per-stream loop limits");
+  mrcm_init(4, 64);
+  uint32_t words[CONFIG_WORDS] = {0x022D0A22u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
+                                  0x10204080u, 0x0810u};
+  static const int64_t targets[2][4] = {{2666, 667, 333, 334}, {2666, 667, 333, 333}};
+  long long cycle = 1;
+  write_ok(cycle++, 0x0018, 100);
+  write_ok(cycle++, 0x001C, 50);
+  for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(6, 4 * i), words[i]);
+  words[0] |= 1;
+  for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(7, 4 * i), words[i]);
+  write_ok(cycle++, stream_addr(7, 0x24), 0x00004810u);
+  expect_read(cycle++, stream_addr(7, 0x24), 0x00004810u, 0xFFFFFFFFu);
+  expect_read(cycle++, stream_addr(6, 0x24), 0x00084810u, 0xFFFFFFFFu);
+  write_ok(cycle++, stream_addr(6, 0x40), 1);
+  write_ok(cycle++, stream_addr(7, 0x40), 1);
+
+  cycle = 200;
+  for (int f = 0; f < 2; f++) {
+    for (int k = 0; k < 2; k++)
+      mrcm_response(2 + k, status_of(cycle + k, 2 + k, 6 + k, f, 0, STATUS_OK), 0x020 + f);
+    for (int k = 0; k < 2; k++) mrcm_feedback(cycle + 10 + k, 2 + k, 0x020 + f, 6 + k, f, 0, 900);
+    frame_end(cycle + 20, 1ull << 6);
+    expect("loop limits of stream 6's job", model.job_loop_ctrl, 0x00084810u);
+    frame_end(cycle + 21, 1ull << 7);
+    expect("loop limits of stream 7's job", model.job_loop_ctrl, 0x00004810u);
+    cycle += 200;
+  }
+  for (int k = 0; k < 2; k++) {
+    for (int f = 0; f < 4; f++) {
+      char what[48];
+      snprintf(what, sizeof(what), "target of stream %d frame %d", 6 + k, f);
+      expect(what, record_target(6 + k, f), targets[k][f]);
+    }
+  }
+  const frame_record* rec = find_record(&model.streams[7], 3);
+  expect("LOOP_CTRL of stream 7 record 3", rec ? rec->loop_ctrl : 0, 0x00004810u);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  end_case();
+}
+
+// DEFAULTS AND INITIAL QPS
+// Writes to DEF_* and INITQP_* are refused while any stream is STARTING,
+// ACTIVE or FLUSHING, and carried out again from the cycle the last one is
+// DISABLED. A start reads the values accepted before it.
+static void test_defaults_refused(void) {
+  begin_case("defaults refused");
+  mrcm_init(4, 64);
+  write_ok(1, 0x0018, 100);
+  write_ok(3, 0x001C, 50);
+  write_ok(5, 0x00A4, 0x800);
+  configure(3, 10, 1, 80000);
+  configure(4, 27, 2, 80000);
+
+  // STARTING from 51 and ACTIVE from 151
+  write_ok(50, stream_addr(3, 0x40), 1);
+  expect("DEF_SIGMA write in the first cycle of STARTING", mrcm_apb_write(51, 0x00A0, 0x2000, 0xF), 1);
+  expect("INITQP_QP write while STARTING", mrcm_apb_write(53, 0x0080, 20, 0xF), 1);
+  expect("INITQP_THRESH write without strobes", mrcm_apb_write(55, 0x0040, 5, 0x0), 1);
+  expect_read(57, 0x00A0, 0x1000, 0xFFFFFFFFu);
+  expect_read(59, 0x0080, 40, 0xFFFFFFFFu);
+  expect_read(61, 0x0040, 77, 0xFFFFFFFFu);
+
+  // T = 12000 over N = 100 is 1920 per block at xi2 = 2048 (s19.4), which
+  // puts frame_qp and the block at qp_max
+  request(160, 1, 3, 0, 0, 400, 1600, 128, 45, STATUS_OK);
+  expect("DEF_XI2 write while ACTIVE", mrcm_apb_write(170, 0x00A4, 0, 0xF), 1);
+  expect_read(172, 0x00A4, 0x800, 0xFFFFFFFFu);
+
+  // FLUSHING from 181 to 280, DISABLED from 281
+  write_ok(180, stream_addr(3, 0x40), 0);
+  expect("DEF_XI2 write in the last cycle of FLUSHING", mrcm_apb_write(280, 0x00A4, 0, 0xF), 1);
+  expect("DEF_XI2 write as the stream is DISABLED", mrcm_apb_write(281, 0x00A4, 0, 0xF), 0);
+  expect_read(283, 0x00A4, 0, 0xFFFFFFFFu);
+
+  // Started again, the stream takes xi2 = 0 and the initial QP of 30 for two
+  // thresholds met, so its first block has QP 29. A flush with enable then
+  // restarts it in the cycle FLUSHING ends.
+  write_ok(290, stream_addr(3, 0x40), 1);
+  request(400, 1, 3, 0, 0, 400, 1600, 128, 29, STATUS_OK);
+  write_ok(410, stream_addr(3, 0x40), 3);
+  expect("DEF_SIGMA write in the cycle of a restart", mrcm_apb_write(511, 0x00A0, 0x2000, 0xF), 1);
+  expect_read(520, stream_addr(3, 0x44), 0x21, 0x0000FFFFu);
+
+  // one stream still ACTIVE refuses the write, none accepts it
+  write_ok(530, stream_addr(4, 0x40), 1);
+  write_ok(700, stream_addr(3, 0x40), 0);
+  expect("INITQP_QP write with stream 4 ACTIVE", mrcm_apb_write(801, 0x0080, 20, 0xF), 1);
+  expect_read(810, stream_addr(3, 0x44), 0x30, 0x0000FFFFu);
+  write_ok(820, stream_addr(4, 0x40), 0);
+  expect("INITQP_QP write with every stream DISABLED", mrcm_apb_write(921, 0x0080, 20, 0xF), 0);
+  expect_read(923, 0x0080, 20, 0xFFFFFFFFu);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  if (case_failures) mrcm_dump_stream(3);
+  end_case();
+}
+
+// LATE FRAMES
+// GUARD_CYCLES 100 and FB_TIMEOUT 500 break the rule of the guard. Streams 8
+// and 9 have G = 1. Stream 8 loses the feedback of frame 0, so its frame ends
+// are ignored until frame 0 times out at 800, and stream 9's are taken at
+// the guard. A commit of stream 8 is carried by frame end 1 at 801, applies
+// at record 3 and retires with job 2, which waits for frame 2's timeout at
+// 1500.
+static void test_late_frames(void) {
+  const stream_state* late = &model.streams[8];
+  uint32_t words[CONFIG_WORDS] = {0x022D0A00u, 0x0100000Au, 1000, 1000000, 100000, 0x7FFFFFFF, 0,
+                                  0x10204080u, 0x0810u};
+  long long cycle = 5;
+  int id;
+  begin_case("late frames");
+  mrcm_init(4, 64);
+  write_ok(1, 0x0018, 100);
+  write_ok(3, 0x001C, 500);
+  for (int k = 0; k < 2; k++) {
+    words[0] = 0x022D0A00u | (uint32_t)k;
+    for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(8 + k, 4 * i), words[i]);
+  }
+  write_ok(30, stream_addr(8, 0x40), 1);
+  write_ok(32, stream_addr(9, 0x40), 1);
+
+  mrcm_response(0, status_of(200, 0, 8, 0, 0, STATUS_OK), 0x010);
+  mrcm_response(1, status_of(202, 1, 9, 0, 0, STATUS_OK), 0x011);
+  mrcm_feedback(250, 1, 0x011, 9, 0, 0, 100);
+  frame_end(300, 3ull << 8);
+  write_ok(310, stream_addr(8, 0x40), 5);
+
+  mrcm_response(1, status_of(350, 1, 9, 1, 0, STATUS_OK), 0x012);
+  mrcm_response(0, status_of(352, 0, 8, 1, 0, STATUS_OK), 0x013);
+  mrcm_feedback(360, 1, 0x012, 9, 1, 0, 100);
+  mrcm_feedback(362, 0, 0x013, 8, 1, 0, 100);
+  frame_end(400, 3ull << 8);
+  expect("FE_IGNORED of stream 8 at 400", late->error_set_cycle[ERR_FE_IGNORED], 400);
+
+  // the pipeline of stream 8 has moved on to frame 2
+  status_of(450, 0, 8, 2, 0, STATUS_FRAME);
+  mrcm_response(1, status_of(452, 1, 9, 2, 0, STATUS_OK), 0x014);
+  mrcm_feedback(460, 1, 0x014, 9, 2, 0, 100);
+  expect_read(462, stream_addr(8, 0x48), 0, 0xFFFFFFFFu);
+  frame_end(500, 3ull << 8);
+  expect_frame("frame of stream 9 after three frame ends", 9, 3);
+  expect_frame("frame of stream 8 with frame 0 open", 8, 1);
+  expect_read(600, stream_addr(9, 0x48), 0x80000002u, 0xFFFFFFFFu);
+  expect_read(602, stream_addr(9, 0x54), 0, 0xFFFFFFFFu);
+
+  // frame 0 times out in the cycle of a frame end, which is still ignored
+  frame_end(800, 1ull << 8);
+  expect("FE_IGNORED of stream 8 at 800", late->error_set_cycle[ERR_FE_IGNORED], 800);
+  frame_end(801, 1ull << 8);
+  expect_frame("frame of stream 8 after frame 0 timed out", 8, 2);
+  expect_read(850, stream_addr(8, 0x48), 0, 0);
+  expect_read(901, stream_addr(8, 0x48), 0x80000001u, 0xFFFFFFFFu);
+  expect_read(903, stream_addr(8, 0x44), 0x00020002u, 0xFFFFFFFFu);
+  expect_read(905, stream_addr(8, 0x54), 0x128, 0xFFFFFFFFu);
+
+  // CTRL.commit stays set while job 2 waits for frame 2
+  id = status_of(920, 0, 8, 2, 0, STATUS_OK);
+  mrcm_response(0, id, 0x015);
+  frame_end(1000, 1ull << 8);
+  expect_read(1200, stream_addr(8, 0x40), 5, 0xFFFFFFFFu);
+  expect_read(1202, stream_addr(8, 0x48), 0x80000001u, 0xFFFFFFFFu);
+  expect("shadow write before job 2", mrcm_apb_write(1210, stream_addr(8, 0x08), 9, 0xF), 1);
+  expect_read(1550, stream_addr(8, 0x40), 1, ~4u);
+  expect_read(1552, stream_addr(8, 0x48), 0, 0);
+  expect_read(1600, stream_addr(8, 0x40), 1, 0xFFFFFFFFu);
+  expect_read(1602, stream_addr(8, 0x48), 0x80000002u, 0xFFFFFFFFu);
+  expect("shadow write after job 2", mrcm_apb_write(1610, stream_addr(8, 0x08), 9, 0xF), 0);
+  expect("protocol faults", mrcm_protocol_faults(), 0);
+  if (case_failures) mrcm_dump_stream(8);
+  end_case();
+}
+
 int main(void) {
   test_tables();
   test_ratio();
@@ -1404,6 +1588,9 @@ int main(void) {
   test_guard_waits();
   test_frame_end_flush();
   test_signed_buffer();
+  test_stream_loop_limits();
+  test_defaults_refused();
+  test_late_frames();
   printf("%d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed ? 1 : 0;
 }
