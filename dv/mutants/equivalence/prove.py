@@ -60,8 +60,9 @@ def run_sby(name, work):
     text = (work / "sby.log").read_text()
     # A bounded pass is not a proof, so only a finished k-induction counts.
     passed = (result.returncode == 0 and "DONE (PASS" in text and PROOF_PASS in text)
-    summary = next((line for line in reversed(text.splitlines()) if "DONE" in line),
-                   "no summary")
+    # A proof with tasks, such as one run at two builds, ends with a line for each task.
+    done = [line[line.index("["):].strip() for line in text.splitlines() if "] DONE (" in line]
+    summary = ", ".join(done) if done else "no summary"
     seconds = re.search(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
     elapsed = f"{seconds.group(1)} s" if seconds else "time not reported"
     return passed, f"{summary.strip()}  {elapsed}"
