@@ -229,7 +229,7 @@ Response status
      - gated, the frame index is not the stream's current frame
    * - 5
      - NO_RECORD
-     - reserved, never returned (see Frame end), marked for removal
+     - gated, the frame's record was not prepared in time
    * - 6
      - STREAM
      - gated, the stream index is beyond the build's stream count
@@ -331,34 +331,17 @@ g\ :sub:`0`, and its previous job has finished. A taken frame end of frame f:
   flush that takes effect later drops it like any queued job.
 
 A frame end that is not taken is ignored and sets the stream's
-``FE_IGNORED`` error bit.
+``FE_IGNORED`` error bit. Jobs run in the order their frame ends were taken,
+and the jobs of one frame-end transfer in ascending stream order. Every job
+finishes within 30,000 cycles of its frame end at the specified load, so with
+``GUARD_CYCLES`` at its reset value of 30,000 the record of frame f + 2 is
+always ready when frame f + 2 begins. A request whose frame has no record is
+gated with status NO_RECORD, which can only happen when ``GUARD_CYCLES`` is
+set below the time the jobs really take.
 
-Jobs run one at a time. A job is ready once its frame has completed, that is
-in the cycle of its frame end if none of the frame's served blocks is
-outstanding, and otherwise in the cycle its last outstanding block's feedback
-counts or the frame times out. The start work of a stream and a job of an
-older generation are ready at once. Ready jobs run in the order their frame
-ends or starts were taken, and the jobs of one frame-end transfer in ascending
-stream order. A job that is not ready is passed by every ready job behind it,
-so a frame that waits for feedback holds up no other stream's job.
-
-A stream has at most one job queued or running, because its next frame end
-waits for that job, and at most two open frames in the ledger. A ready job
-therefore waits for at most 63 others, and every job finishes within 16,768
-cycles of the cycle it becomes ready (64 job times of 262 cycles, the
-specification's allowance per job at the specified load). At that load a frame
-completes within 12,288 cycles of its frame end (see Load and latency), so
-every job finishes within 30,000 cycles of its frame end.
-
-A request of frame f + 2 is served only while f + 2 is the current frame, and
-the frame index reaches f + 2 only with a taken frame end of frame f + 1,
-which waits for job f. Job f prepares the record of frame f + 2, and the start
-work, which ends before the stream turns ACTIVE, prepares frames 0 and 1. Every
-frame therefore has its record from the cycle it becomes current, whatever
-``GUARD_CYCLES``, ``FB_TIMEOUT`` and the load are, and a request of any other
-frame is gated with FRAME, which comes before NO_RECORD in the order of
-Response status. NO_RECORD is never returned. Its status code and error bit
-are reserved and marked for removal.
+The guard also keeps each stream to at most two open frames in the ledger and
+one pending job, so no other stream's jobs can change when a stream's job
+runs.
 
 Each wait of ``GUARD_CYCLES`` (a start, a flush, and the spacing g\ :sub:`0`
 that a taken frame end begins) takes the value in force in the cycle it
@@ -367,7 +350,7 @@ frame end is taken. A later write to ``GUARD_CYCLES`` changes only the waits
 that begin after it takes effect. A value of 0 acts as 1. With
 ``GUARD_CYCLES`` below 30,000 (the refit bound), the cycles in which STARTING
 and FLUSHING end, and whether a frame end is taken, can depend on other
-streams' jobs and are not specified beyond what Timeout and guard gives.
+streams' jobs and are not specified.
 
 Feedback
 ~~~~~~~~
@@ -455,36 +438,15 @@ request of the new one.
 Timeout and guard
 ~~~~~~~~~~~~~~~~~
 
-A frame completes at the latest in its timeout cycle, so every job finishes
-before its stream's next frame end when ``FB_TIMEOUT`` plus 64 job times
-(16,768 cycles) is at most ``GUARD_CYCLES``. The reset values, 13,000 and
-30,000, meet this rule, and 13,000 lies above the specified feedback lag of
-12,288 cycles.
-
-A setting that breaks the rule affects only the streams whose own frames
-complete late. At the specified load the block then behaves as follows:
-
-* A frame end of an ACTIVE stream in cycle t >= t\ :sub:`0` + g\ :sub:`0` is
-  taken if the frame that its last taken frame end closed completed in cycle
-  t - 16,768 or earlier, and ignored if that frame completes in cycle t or
-  later. In between, the outcome depends on other streams' jobs and is not
-  specified.
-* A stream each of whose frames completes within g\ :sub:`0` - 16,768 cycles
-  of its frame end, with g\ :sub:`0` the spacing that frame end began,
-  therefore takes every frame end that the spacing allows, whatever other
-  streams' feedback, timeouts and jobs do.
-* An ignored frame end sets ``FE_IGNORED`` and changes nothing else. The
-  stream keeps its current frame, so the pipeline's requests of its next frame
-  are gated with FRAME and set ``BAD_FRAME``. A frame end carries no frame
-  index, so the next frame end that is taken ends the stream's current frame,
-  and the stream's frame index stays behind the pipeline's until the stream
-  is flushed and started again.
-* Every accepted request still gets exactly one response (rule 5), and none
-  is gated with NO_RECORD (see Frame end).
-* Nothing waits without bound. A frame times out at most ``FB_TIMEOUT``
-  (below 32,768) cycles after its frame end, and its job finishes at most
-  16,768 cycles later. A flushed stream's dropped jobs are ready at once, so
-  they finish within 16,768 cycles of the flush whatever ``FB_TIMEOUT`` is.
+Jobs run in frame-end order, so a frame that waits for its timeout delays the
+jobs queued behind it. Every job still finishes before its stream's next
+frame end when ``FB_TIMEOUT`` plus 64 job times (the specification allows 262
+cycles each, 16,768 in all) is at most ``GUARD_CYCLES``. The reset values,
+13,000 and 30,000, meet it, and 13,000 lies above the specified feedback lag
+of 12,288 cycles. A setting that breaks the rule can let one stream's lost
+feedback delay another stream's job past its next frame end, which is then
+ignored, and can hold a flushed stream in FLUSHING past
+s + ``GUARD_CYCLES`` until its dropped jobs reach the head of the queue.
 
 Buffer
 ~~~~~~
@@ -685,8 +647,7 @@ A linear step fits xi1 and xi2 to the Z of a given sigma (equations 48 and
 49). It uses the sums over the n entries ``SZ = sum(Z)``, ``SS = sum(S)``,
 ``SZZ = sum(Z * Z)`` and ``SZS = sum(Z * S)``, the held value h (the
 ``xi2`` stored for the level before this job, in both linear steps of a fit),
-and the fields ``fit_spread`` (k) and ``xi2_share`` (m) of the stream's
-``LOOP_CTRL`` in force for the job's frame (see Per-stream registers).
+and the fields ``fit_spread`` (k) and ``xi2_share`` (m) of ``LOOP_CTRL``.
 
 1. ``DET = n * SZZ - SZ * SZ`` and ``NUM = n * SZS - SZ * SS``.
 2. The step is singular if ``DET <= (n * SZZ) >> 10``. Identical Q values
@@ -1014,8 +975,8 @@ Preparing record r
      ``w = EXP2_TAB[d & 255] << ((d >> 8) + 8)``, which is
      2^23 * J / J_avg, and ``Tr = floor(R * w / (w + (n - 1) * 2^23))``.
 
-   Then, with ``M = Tmid[l]`` and the field ``target_spread`` (b) of the
-   ``LOOP_CTRL`` in force for r, ``e = (M * b) >> 4`` and
+   Then, with ``M = Tmid[l]`` and the field ``target_spread`` (b) of
+   ``LOOP_CTRL``, ``e = (M * b) >> 4`` and
    ``T = min(clamp(Tr, M - e, M + e), 2^31 - 1)``.
 
    The bound holds every target of a level within one HGOP between
@@ -1053,8 +1014,8 @@ Preparing record r
      ``q12 = 6 * lq + 4 * 4096`` and ``q = clamp((q12 + 2048) >> 12, 0, 63)``,
      which is step 8 of Block QP with the frame's prediction.
 
-   The step limit then applies with the field ``qp_step`` (z) of the
-   ``LOOP_CTRL`` in force for r and the record's slot s: if ``qvalid[s]``,
+   The step limit then applies with the field ``qp_step`` (z) of
+   ``LOOP_CTRL`` and the record's slot s: if ``qvalid[s]``,
    ``q = clamp(q, qprev[s] - z, qprev[s] + z)``, whichever rule gave q. Last
    come the stream's limits, ``frame_qp = clamp(q, qp_min, qp_max)``.
 
@@ -1191,6 +1152,12 @@ Global registers
      - RW
      - 32
      - [5:0] QP of gated responses
+   * - 0x0034
+     - ``LOOP_CTRL``
+     - RW
+     - 0x00084810
+     - [5:0] qp_step, [11:8] fit_spread, [15:12] xi2_share, [19:16]
+       target_spread
    * - 0x0040 + 4 * (5c + i)
      - ``INITQP_THRESH[c][i]``
      - RW
@@ -1232,11 +1199,50 @@ Global registers
      - 0
      - word bits 32j + 31 to 32j, j = 0 to 7
 
-The start work and the jobs read the ``DEF_*`` and ``INITQP_*`` registers.
-A write to any of them that is accepted in a cycle in which some stream is
-STARTING, ACTIVE or FLUSHING completes with ``apb_pslverr`` and has no effect,
-whatever its strobes, so these registers never change while a start or a job
-can read them. Reads are never refused.
+``LOOP_CTRL`` holds the loop's stability limits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset
+     - meaning
+     - used by
+   * - ``qp_step``
+     - 16
+     - largest change of ``frame_qp`` between successive model records of
+       one slot
+     - Preparing record r, step 8
+   * - ``fit_spread``
+     - 8
+     - k, a linear step is near-singular at a relative spread of Z of at
+       most 2^(-k/2) (6.25% at reset)
+     - Linear step, step 4
+   * - ``xi2_share``
+     - 4
+     - m, xi2 at most m/16 of the history's mean bits per block
+     - Linear step, step 3
+   * - ``target_spread``
+     - 8
+     - b, frame targets within b/16 of the level's even share of the HGOP
+     - Preparing record r, step 5
+
+Every value of a field is legal and acts as the formulas give. Some ends of
+the ranges turn a rule off or pin it:
+
+* ``qp_step`` 0 holds each slot at its first model QP, and 51 or more never
+  binds;
+* ``fit_spread`` 10 to 15 never fires, because the singular test of step 2
+  then always fires first, so those values turn the near-singular rule off;
+* ``xi2_share`` 0 forces xi2 = 0;
+* ``target_spread`` 0 gives every frame of a level exactly ``Tmid[l]``.
+
+Every stream's jobs and start work read ``LOOP_CTRL``, the ``DEF_*`` and
+the ``INITQP_*`` registers while they run, so firmware writes these only
+while no stream is STARTING or ACTIVE. A write at any other time has no
+defined effect on the QPs. The fields are global,
+so one value serves every stream and its structure, and a stream's loop
+cannot be retuned without stopping all of them. This is a known limitation.
 
 The threshold defaults are the paper's (Section V, equation 45): class 0 (QCIF
 and smaller) 77, 102, 128, 154, 179; class 1 (up to CIF) 77, 179, 256, 358,
@@ -1245,9 +1251,8 @@ and smaller) 77, 102, 128, 154, 179; class 1 (up to CIF) 77, 179, 256, 358,
 Per-stream registers
 ~~~~~~~~~~~~~~~~~~~~
 
-Stream s has 32 words at ``0x2000 + 0x80 * s``. Offsets 0x00 to 0x24 are the
-shadow configuration. The words at 0x00 to 0x20 are held in a RAM and not
-reset, and ``LOOP_CTRL`` resets to 0x00084810.
+Stream s has 32 words at ``0x2000 + 0x80 * s``. Offsets 0x00 to 0x20 are the
+shadow configuration, held in a RAM and not reset.
 
 .. list-table::
    :header-rows: 1
@@ -1295,11 +1300,6 @@ reset, and ``LOOP_CTRL`` resets to 0x00084810.
      - ``WEIGHTS_B``
      - RW
      - [7:0] B3, [15:8] B4
-   * - 0x24
-     - ``LOOP_CTRL``
-     - RW
-     - loop limits: [5:0] qp_step, [11:8] fit_spread, [15:12] xi2_share,
-       [19:16] target_spread
    * - 0x40
      - ``CTRL``
      - RW
@@ -1354,54 +1354,6 @@ the stream starts: N = 0, G > 16,
 G = 16, ``hgops`` = 1 and ``qp_max = min(qp_max, 51)``, ``qp_min =
 min(qp_min, qp_max)``.
 
-``LOOP_CTRL`` holds the stream's loop stability limits:
-
-.. list-table::
-   :header-rows: 1
-
-   * - field
-     - reset
-     - meaning
-     - used by
-   * - ``qp_step``
-     - 16
-     - largest change of ``frame_qp`` between successive model records of
-       one slot
-     - Preparing record r, step 8
-   * - ``fit_spread``
-     - 8
-     - k, a linear step is near-singular at a relative spread of Z of at
-       most 2^(-k/2) (6.25% at reset)
-     - Linear step, step 4
-   * - ``xi2_share``
-     - 4
-     - m, xi2 at most m/16 of the history's mean bits per block
-     - Linear step, step 3
-   * - ``target_spread``
-     - 8
-     - b, frame targets within b/16 of the level's even share of the HGOP
-     - Preparing record r, step 5
-
-Every value of a field is legal and acts as the formulas give, so the start
-does not check them. Some ends of the ranges turn a rule off or pin it:
-
-* ``qp_step`` 0 holds each slot at its first model QP, and 51 or more never
-  binds;
-* ``fit_spread`` 10 to 15 never fires, because the singular test of step 2
-  then always fires first, so those values turn the near-singular rule off;
-* ``xi2_share`` 0 forces xi2 = 0;
-* ``target_spread`` 0 gives every frame of a level exactly ``Tmid[l]``.
-
-The start takes the four fields from the shadow with the rest of the
-configuration, and a commit applies them with the weights and limits (see
-Commit). Each use reads the values in force for one frame:
-
-* steps 5 and 8 of Preparing record r read ``target_spread`` and ``qp_step``
-  in force for r, after step 1 has applied any group due at r;
-* the fit of the job of frame f reads ``fit_spread`` and ``xi2_share`` in
-  force for frame f, as they stood when record f was prepared, although the
-  job prepares record f + 2.
-
 ``mrc_host_irq`` is high while any stream has an error bit set whose enable
 bit is set. ``IRQ_SUMMARY`` shows the same per stream.
 
@@ -1444,7 +1396,7 @@ Error bits
      - a frame timed out
    * - 9
      - ``NO_RECORD``
-     - reserved, never set (see Frame end), marked for removal
+     - a request whose frame had no record
 
 Each error is charged to the stream it names and to no other. An error set
 by a request is visible over APB once the request's response has left, and
@@ -1465,10 +1417,8 @@ after t, say that of frame f. Its fields are applied in two groups, each at
 step 1 of the first record r >= f + 2 that the group waits for:
 
 * weights and limits (both weight registers, ``qp_min``, ``qp_max``,
-  ``BUF_HIGH``, ``BUF_LOW``, ``buf_step`` and ``LOOP_CTRL``) at the first
-  record that begins an HGOP, so that HGOP's level budgets use the new weights
-  and its targets the new bound. The fits use the new ``fit_spread`` and
-  ``xi2_share`` from the job of that record's frame on;
+  ``BUF_HIGH``, ``BUF_LOW`` and ``buf_step``) at the first record that begins
+  an HGOP, so that HGOP's level budgets use the new weights;
 * rate and structure (``BITS_PER_FRAME``, G, ``hgops``, N, resolution class
   and ``BUF_SIZE``) at the first record that begins an intra period. That
   record becomes the anchor of the positions, ``hgops_begun`` restarts from 0
@@ -1528,29 +1478,13 @@ Where transfers meet
      - the ports are served round robin (see Load and latency), each port's
        responses keep their order
    * - frame end of many streams in one cycle
-     - their jobs, once ready, in ascending stream order
-   * - frame end of a stream and the feedback or timeout that completes its
-       previous frame, in one cycle
-     - the frame end is ignored, because the previous job becomes ready only
-       after the frame end (rule 1)
+     - jobs in ascending stream order
    * - APB read of ``ERROR`` and an error event in one cycle
      - the read may or may not show the new bit; a W1C write never clears a
        bit set in the same cycle
    * - shadow write and the stream's start reading its shadow
      - shadow writes to a STARTING stream complete with ``apb_pslverr`` and
        no effect, so the start sees exactly the writes accepted before it
-   * - ``DEF_*`` or ``INITQP_*`` write in the first cycle of a stream's
-       STARTING
-     - refused, because the stream is STARTING in the write's acceptance
-       cycle. When the stream was enabled from DISABLED, the ``CTRL`` write
-       held the APB in the cycle before, so the start reads exactly the
-       ``DEF_*`` and ``INITQP_*`` writes accepted before that one
-   * - ``DEF_*`` or ``INITQP_*`` write in the cycle the last stream leaves
-       FLUSHING
-     - carried out if the stream becomes DISABLED in that cycle, because no
-       stream is then STARTING, ACTIVE or FLUSHING. It is refused if the
-       stream restarts in that cycle, since it is then STARTING, and a write
-       accepted one cycle earlier is refused
 
 Load and latency
 ----------------

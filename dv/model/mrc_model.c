@@ -19,8 +19,7 @@ enum {
   HISTORY_DEPTH = 16,
   FRAME_SLOTS = 4,
   RECORD_SLOTS = 4,
-  SHADOW_WORDS = 10,
-  SHADOW_LOOP_CTRL = 9,
+  SHADOW_WORDS = 9,
   WATCH_DEPTH = 16,
   TRACE_LINES = 48,
   TRACE_WIDTH = 160
@@ -98,8 +97,10 @@ static int64_t reading_signed_word(uint32_t word) { return (int64_t)(int32_t)wor
 #define XI2_MAX ((1LL << 23) - 1)
 #define SIGMA_LOW 1024
 #define SIGMA_HIGH 16384
+static uint32_t loop_qp_step(void);
 static uint32_t loop_fit_spread(void);
 static uint32_t loop_xi2_share(void);
+static uint32_t loop_target_spread(void);
 
 // A committed configuration is checked like a started one.
 typedef struct {
@@ -107,13 +108,7 @@ typedef struct {
   uint32_t blocks, hgops;
   uint32_t bits_per_frame, buf_size, buf_init, buf_high, buf_low;
   uint32_t weights_a, weights_b;
-  uint32_t loop_ctrl;
 } stream_config;
-
-static uint32_t loop_qp_step(const stream_config* cfg) { return cfg->loop_ctrl & 0x3F; }
-static uint32_t loop_target_spread(const stream_config* cfg) {
-  return (cfg->loop_ctrl >> 16) & 0xF;
-}
 
 static void reading_check_config(stream_config* cfg) {
   if (cfg->blocks == 0) cfg->blocks = 1;
@@ -139,7 +134,6 @@ typedef struct {
   double twin_sigma, twin_xi1, twin_xi2;
   int64_t buf_high, buf_low;
   uint32_t buf_step;
-  uint32_t loop_ctrl;                 // in force for the frame, read by its own job's fit
 } frame_record;
 
 typedef struct {
@@ -148,7 +142,6 @@ typedef struct {
   uint32_t level;
   int closed;
   long long end_cycle, timeout_cycle;
-  long long job_due;                  // frame end plus the guard in force then
   int64_t alloc;
   int64_t committed;
   int64_t counted_alloc;
@@ -250,7 +243,7 @@ typedef struct {
 
 typedef struct {
   uint32_t guard_cycles, fb_timeout;
-  uint32_t mad_max, vod_max, p0_max, block_cap, fallback_qp;
+  uint32_t mad_max, vod_max, p0_max, block_cap, fallback_qp, loop_ctrl;
   uint32_t initqp_thresh[NUM_CLASSES][NUM_THRESHOLDS];
   uint32_t initqp_qp[NUM_THRESHOLDS + 1];
   uint32_t def_sigma[NUM_LEVELS], def_xi2[NUM_LEVELS], def_log2_xi1[NUM_LEVELS];
@@ -267,7 +260,6 @@ static struct {
   int request_count, request_capacity;
   long long port_requests[MAX_PORTS];
   int live[MAX_PORTS][TAG_SLOTS];
-  uint32_t job_loop_ctrl;  // LOOP_CTRL of the frame whose job is fitting
   watch global_words[GLOBAL_WORD_COUNT];
   int faults;
   uint32_t inv1p0[256];
@@ -278,8 +270,10 @@ static struct {
 // HELPERS
 static int msb64(uint64_t x) { return 63 - __builtin_clzll(x); }
 
-static uint32_t loop_fit_spread(void) { return (model.job_loop_ctrl >> 8) & 0xF; }
-static uint32_t loop_xi2_share(void) { return (model.job_loop_ctrl >> 12) & 0xF; }
+static uint32_t loop_qp_step(void) { return model.regs.loop_ctrl & 0x3F; }
+static uint32_t loop_fit_spread(void) { return (model.regs.loop_ctrl >> 8) & 0xF; }
+static uint32_t loop_xi2_share(void) { return (model.regs.loop_ctrl >> 12) & 0xF; }
+static uint32_t loop_target_spread(void) { return (model.regs.loop_ctrl >> 16) & 0xF; }
 
 static int64_t shift_right_floor(int64_t x, int s) {
   if (s >= 63) return x < 0 ? -1 : 0;
@@ -527,7 +521,7 @@ static void clear_errors(stream_state* s, uint32_t bits, long long cycle) {
 // CONFIGURATION
 static const uint32_t shadow_fields[SHADOW_WORDS] = {
     0x0F3F3F7Fu, 0x3F03FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
-    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0000FFFFu, LOOP_CTRL_MASK};
+    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0000FFFFu};
 
 static stream_config decode_shadow(const uint32_t shadow[]) {
   stream_config cfg;
@@ -546,7 +540,6 @@ static stream_config decode_shadow(const uint32_t shadow[]) {
   cfg.buf_low = shadow[6];
   cfg.weights_a = shadow[7];
   cfg.weights_b = shadow[8];
-  cfg.loop_ctrl = shadow[SHADOW_LOOP_CTRL];
   reading_check_config(&cfg);
   return cfg;
 }
@@ -869,7 +862,6 @@ static void apply_limits(stream_state* s) {
   s->cfg.buf_high = s->commit_cfg.buf_high;
   s->cfg.buf_low = s->commit_cfg.buf_low;
   s->cfg.buf_step = s->commit_cfg.buf_step;
-  s->cfg.loop_ctrl = s->commit_cfg.loop_ctrl;
   s->commit_limits_done = 1;
 }
 
@@ -907,19 +899,8 @@ static void alloc_step1_commit(stream_state* s, uint64_t record, long long cycle
 }
 
 // FRAME END AND JOBS
-// A job finishes within 64 job times of its frame's completion. The model
-// runs it at the completion and leaves JOB_FRAME and CTRL.commit open until
-// both the guard after the frame end and that window have passed, with the
-// window cut to GUARD_CYCLES when the guard is shorter.
-#define JOB_WINDOW_CYCLES (64LL * 262)
-
 static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long cycle) {
   level_state* lv = &s->levels[lf->level];
-  const frame_record* own = find_record(s, lf->frame);
-  if (!own)
-    fault("stream %d has no record of frame %llu for its job", (int)(s - model.streams),
-          (unsigned long long)lf->frame);
-  model.job_loop_ctrl = own ? own->loop_ctrl : s->cfg.loop_ctrl;
   if (lf->count > 0) {
     lv->cprev = lf->sum_c / lf->count;
     lv->cprev_real = lf->sum_c_real / lf->count;
@@ -931,24 +912,12 @@ static void run_job(stream_state* s, ledger_frame* lf, int64_t bits, long long c
   }
   alloc_charge(s, lf->frame, bits);
   prepare_record(s, lf->frame + 2, cycle);
-
-  s->job_frame_word = 0x80000000u | (uint32_t)(lf->frame & 0xFFFF);
-  s->job_frame_uncertain = 0;
-  s->job_pending_until = max64(lf->job_due, cycle + min64(guard_wait(), JOB_WINDOW_CYCLES));
-  if (s->commit_pending && s->commit_clear_known && lf->frame == s->commit_clear_frame) {
-    s->commit_pending = 0;
-    s->commit_unknown_until = s->job_pending_until;
-    trace(s, cycle, "commit retires with job %llu", (unsigned long long)lf->frame);
-  }
   trace(s, cycle, "job %llu done", (unsigned long long)lf->frame);
 }
 
-// The previous job runs when its frame completes, so a previous frame still
-// in the ledger means that job has not finished.
 static int frame_end_taken(const stream_state* s, long long cycle) {
   if (s->state != STATE_ACTIVE) return 0;
   if (s->fe_taken && cycle < s->fe_allowed) return 0;
-  if (s->fe_taken && find_frame((stream_state*)s, s->frame - 1)) return 0;
   return 1;
 }
 
@@ -972,10 +941,18 @@ static void take_frame_end(stream_state* s, long long cycle) {
     s->commit_cfg = decode_shadow(s->shadow);
   }
 
+  if (s->commit_pending && s->commit_clear_known && s->frame == s->commit_clear_frame) {
+    s->commit_pending = 0;
+    s->commit_unknown_until = cycle + guard_wait();
+    trace(s, cycle, "commit retires with job %llu", (unsigned long long)s->frame);
+  }
+
   closing->closed = 1;
   closing->end_cycle = cycle;
   closing->timeout_cycle = cycle + model.regs.fb_timeout;
-  closing->job_due = cycle + guard_wait();
+  s->job_frame_word = 0x80000000u | (uint32_t)(closing->frame & 0xFFFF);
+  s->job_pending_until = cycle + guard_wait();
+  s->job_frame_uncertain = 0;
   trace(s, cycle, "frame end %llu taken, count %u alloc %lld fullness %lld",
         (unsigned long long)s->frame, closing->count, (long long)closing->alloc,
         (long long)s->fullness);
@@ -1433,8 +1410,7 @@ static int64_t alloc_step4_sensitivity(const level_state* lv, int64_t* numerator
   return clamp64(shift_right_floor(half - lv->log2_xi1, 4), -(1LL << 15), (1LL << 15) - 1);
 }
 
-static int64_t alloc_step5_target(const budget_state* b, uint32_t level, int64_t sensitivity,
-                                  uint32_t target_spread) {
+static int64_t alloc_step5_target(const budget_state* b, uint32_t level, int64_t sensitivity) {
   int64_t remaining = b->remaining[level];
   int64_t frames = b->left[level] < 1 ? 1 : b->left[level];
   int64_t target;
@@ -1449,7 +1425,7 @@ static int64_t alloc_step5_target(const budget_state* b, uint32_t level, int64_t
     target = (int64_t)(product / (uint64_t)(w + (frames - 1) * (1LL << 23)));
   }
   int64_t even = b->even[level];
-  int64_t spread = (even * (int64_t)target_spread) >> 4;
+  int64_t spread = (even * (int64_t)loop_target_spread()) >> 4;
   return min64(clamp64(target, even - spread, even + spread), (1LL << 31) - 1);
 }
 
@@ -1498,7 +1474,7 @@ static uint32_t alloc_step8_frame_qp(stream_state* s, const level_state* lv, uin
   }
 
   if (b->qp_valid[slot]) {
-    int64_t step = loop_qp_step(cfg);
+    int64_t step = loop_qp_step();
     qp = clamp64(qp, (int64_t)b->qp_prev[slot] - step, (int64_t)b->qp_prev[slot] + step);
   }
   frame_qp = (uint32_t)clamp64(qp, cfg->qp_min, cfg->qp_max);
@@ -1524,7 +1500,7 @@ static void prepare_record(stream_state* s, uint64_t record, long long cycle) {
   if (position == 0) alloc_step3_hgop(s, hgop);
   int64_t numerator;
   int64_t sensitivity = alloc_step4_sensitivity(lv, &numerator);
-  int64_t target = alloc_step5_target(b, level, sensitivity, loop_target_spread(&s->cfg));
+  int64_t target = alloc_step5_target(b, level, sensitivity);
   alloc_step6_average(b, level, sensitivity);
   alloc_step7_provisional_charge(b, level, record, target);
 
@@ -1551,7 +1527,6 @@ static void prepare_record(stream_state* s, uint64_t record, long long cycle) {
   rec->buf_high = reading_signed_word(s->cfg.buf_high);
   rec->buf_low = reading_signed_word(s->cfg.buf_low);
   rec->buf_step = s->cfg.buf_step;
-  rec->loop_ctrl = s->cfg.loop_ctrl;
   trace(s, cycle, "record %llu level %u T %lld frame_qp %u J %lld P %lld Rem %lld left %u",
         (unsigned long long)record, level, (long long)target, rec->frame_qp,
         (long long)sensitivity, (long long)b->period, (long long)b->remaining[level],
@@ -1851,6 +1826,7 @@ static int global_write(int addr, uint32_t data, int strb, long long cycle) {
     case 0x0028: regs->p0_max = merge_write(regs->p0_max, data, strb, 0xFF); return 0;
     case 0x002C: regs->block_cap = merge_write(regs->block_cap, data, strb, 0xFF); return 0;
     case 0x0030: regs->fallback_qp = merge_write(regs->fallback_qp, data, strb, 0x3F); return 0;
+    case 0x0034: regs->loop_ctrl = merge_write(regs->loop_ctrl, data, strb, LOOP_CTRL_MASK); return 0;
     case 0x0100:
       regs->ctx_dbg_addr = merge_write(regs->ctx_dbg_addr, data, strb, 0x70001FFF);
       regs->ctx_dbg_used = 1;
@@ -1881,19 +1857,6 @@ static int global_write(int addr, uint32_t data, int strb, long long cycle) {
   return 1;
 }
 
-// DEF_* and INITQP_* stay as they are while any start or job could read them.
-static int defaults_locked(void) {
-  for (int i = 0; i < model.num_streams; i++)
-    if (model.streams[i].state != STATE_DISABLED) return 1;
-  return 0;
-}
-
-static int defaults_register(int addr) {
-  if (addr >= 0x0040 && addr < 0x0040 + 4 * NUM_CLASSES * NUM_THRESHOLDS) return 1;
-  if (addr >= 0x0080 && addr < 0x0080 + 4 * (NUM_THRESHOLDS + 1)) return 1;
-  return addr >= 0x00A0 && addr < 0x00A0 + 16 * NUM_LEVELS && (addr - 0x00A0) % 16 < 12;
-}
-
 static int global_read(int addr, long long cycle, uint32_t* data, uint32_t* mask) {
   const global_regs* regs = &model.regs;
   *mask = 0xFFFFFFFFu;
@@ -1914,6 +1877,7 @@ static int global_read(int addr, long long cycle, uint32_t* data, uint32_t* mask
     case 0x0028: *data = regs->p0_max; return 0;
     case 0x002C: *data = regs->block_cap; return 0;
     case 0x0030: *data = regs->fallback_qp; return 0;
+    case 0x0034: *data = regs->loop_ctrl; return 0;
     case 0x0100: *data = regs->ctx_dbg_addr; return 0;
     case 0x0104: *data = 0; *mask = regs->ctx_dbg_used ? ~1u : 0xFFFFFFFFu; return 0;
     default: break;
@@ -1979,7 +1943,7 @@ static void ctrl_write(stream_state* s, uint32_t data, int strb, long long cycle
 }
 
 static int stream_write(stream_state* s, int offset, uint32_t data, int strb, long long cycle) {
-  if (offset < 4 * SHADOW_WORDS) {
+  if (offset <= 0x20) {
     int word = offset / 4;
     if (s->state == STATE_STARTING || s->commit_pending) return 1;
     uint32_t bytes = strobe_mask(strb) & shadow_fields[word];
@@ -2017,7 +1981,7 @@ static void read_watched(const stream_state* s, int word, long long cycle, uint3
 static int stream_read(const stream_state* s, int offset, long long cycle, uint32_t* data,
                        uint32_t* mask) {
   *mask = 0xFFFFFFFFu;
-  if (offset < 4 * SHADOW_WORDS) {
+  if (offset <= 0x20) {
     int word = offset / 4;
     *data = s->shadow[word] & shadow_fields[word];
     *mask = s->shadow_known[word] | ~shadow_fields[word];
@@ -2051,7 +2015,6 @@ int mrcm_apb_write(long long cycle, int addr, int data, int strb) {
   int offset = 0;
   int word = addr & 0xFFFC;
   advance(cycle, 1);
-  if (defaults_register(word) && defaults_locked()) return 1;
   if (word < 0x2000) return global_write(word, (uint32_t)data, strb & 15, cycle);
   stream_state* s = stream_at(word, &offset);
   if (!s) return 1;
@@ -2095,6 +2058,7 @@ static void reset_globals(void) {
   regs->p0_max = 0xFF;
   regs->block_cap = 4;
   regs->fallback_qp = 32;
+  regs->loop_ctrl = LOOP_CTRL_RESET;
   memcpy(regs->initqp_thresh, thresholds, sizeof(thresholds));
   memcpy(regs->initqp_qp, initial_qp, sizeof(initial_qp));
   for (int l = 0; l < NUM_LEVELS; l++) {
@@ -2116,11 +2080,8 @@ void mrcm_init(int num_ports, int num_streams) {
   memset(model.live, 0xFF, sizeof(model.live));
   memset(model.port_requests, 0, sizeof(model.port_requests));
   memset(model.streams, 0, sizeof(model.streams));
-  model.job_loop_ctrl = LOOP_CTRL_RESET;
   for (int i = 0; i < MAX_STREAMS; i++) {
     stream_state* s = &model.streams[i];
-    s->shadow[SHADOW_LOOP_CTRL] = LOOP_CTRL_RESET;
-    s->shadow_known[SHADOW_LOOP_CTRL] = 0xFFFFFFFFu;
     s->next_change = NO_CYCLE;
     s->last_fe = NO_CYCLE;
     s->fe_allowed = NO_CYCLE;
@@ -2187,10 +2148,9 @@ void mrcm_dump_stream(int stream) {
   const stream_config* cfg = &s->cfg;
   printf("mrcm stream %d at cycle %lld: state %d since %lld, next %lld, generation %llu\n", stream,
          model.now, s->state, s->state_since, s->next_change, (unsigned long long)s->generation);
-  printf("  config: port %u class %u G %u hgops %u N %u qp %u..%u step %u bpf %u size %u"
-         " loop %05x\n",
+  printf("  config: port %u class %u G %u hgops %u N %u qp %u..%u step %u bpf %u size %u\n",
          cfg->port, cfg->res_class, 1u << cfg->gop_log2, cfg->hgops, cfg->blocks, cfg->qp_min,
-         cfg->qp_max, cfg->buf_step, cfg->bits_per_frame, cfg->buf_size, cfg->loop_ctrl);
+         cfg->qp_max, cfg->buf_step, cfg->bits_per_frame, cfg->buf_size);
   printf("  frame %llu, last frame end %lld, fullness %lld, inflight %lld\n",
          (unsigned long long)s->frame, s->last_fe, (long long)s->fullness,
          (long long)s->inflight);

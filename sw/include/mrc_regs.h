@@ -49,8 +49,18 @@
 #define MRC_FALLBACK_QP_MASK 0x3Fu
 #define MRC_FALLBACK_QP_RESET 32u
 
-/* Writes to the initial-QP and default model registers are refused with
-   PSLVERR while any stream is STARTING, ACTIVE or FLUSHING. */
+/* loop stability limits */
+#define MRC_LOOP_CTRL 0x0034u
+#define MRC_LOOP_CTRL_MASK 0x000FFF3Fu
+#define MRC_LOOP_CTRL_RESET 0x00084810u
+#define MRC_LOOP_CTRL_QP_STEP_SHIFT 0
+#define MRC_LOOP_CTRL_QP_STEP_MASK 0x3Fu
+#define MRC_LOOP_CTRL_FIT_SPREAD_SHIFT 8
+#define MRC_LOOP_CTRL_FIT_SPREAD_MASK 0xFu
+#define MRC_LOOP_CTRL_XI2_SHARE_SHIFT 12
+#define MRC_LOOP_CTRL_XI2_SHARE_MASK 0xFu
+#define MRC_LOOP_CTRL_TARGET_SPREAD_SHIFT 16
+#define MRC_LOOP_CTRL_TARGET_SPREAD_MASK 0xFu
 
 /* threshold i of resolution class c, bits per pixel in u4.8 */
 #define MRC_INITQP_THRESH(c, i) (0x0040u + 4u * (5u * (uint32_t)(c) + (uint32_t)(i)))
@@ -135,20 +145,7 @@
 #define MRC_WEIGHTS_B_B4_SHIFT 8u
 #define MRC_WEIGHT_MASK 0xFFu
 
-/* loop stability limits, reset although the words above are not */
-#define MRC_LOOP_CTRL(s) (MRC_STREAM_BASE(s) + 0x24u)
-#define MRC_LOOP_CTRL_MASK 0x000FFF3Fu
-#define MRC_LOOP_CTRL_RESET 0x00084810u
-#define MRC_LOOP_CTRL_QP_STEP_SHIFT 0u
-#define MRC_LOOP_CTRL_QP_STEP_MASK 0x3Fu
-#define MRC_LOOP_CTRL_FIT_SPREAD_SHIFT 8u
-#define MRC_LOOP_CTRL_FIT_SPREAD_MASK 0xFu
-#define MRC_LOOP_CTRL_XI2_SHARE_SHIFT 12u
-#define MRC_LOOP_CTRL_XI2_SHARE_MASK 0xFu
-#define MRC_LOOP_CTRL_TARGET_SPREAD_SHIFT 16u
-#define MRC_LOOP_CTRL_TARGET_SPREAD_MASK 0xFu
-
-#define MRC_SHADOW_WORDS 10u
+#define MRC_SHADOW_WORDS 9u
 
 /* control and status */
 #define MRC_CTRL(s) (MRC_STREAM_BASE(s) + 0x40u)
@@ -197,7 +194,7 @@
 #define MRC_ERR_BUF_OVERFLOW (1u << 6)
 #define MRC_ERR_BUF_UNDERFLOW (1u << 7)
 #define MRC_ERR_FB_TIMEOUT (1u << 8)
-#define MRC_ERR_NO_RECORD (1u << 9) /* never set, marked for removal */
+#define MRC_ERR_NO_RECORD (1u << 9)
 
 /* ledger counters */
 #define MRC_LEDGER_ALLOC(s) (MRC_STREAM_BASE(s) + 0x60u)

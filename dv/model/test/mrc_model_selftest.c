@@ -63,15 +63,11 @@ static void frame_end(long long cycle, uint64_t streams) {
   mrcm_frame_end(cycle, mask);
 }
 
-// The configuration words below LOOP_CTRL, which keeps its reset value
-// unless a case writes it.
-enum { CONFIG_WORDS = SHADOW_LOOP_CTRL };
-
 // Shadow words of the base stream, nine APB cycles apart by two.
 static void configure(int stream, long long cycle, uint32_t port, uint32_t buf_high) {
-  uint32_t words[CONFIG_WORDS] = {0x032D0A20u | port, 0x02000064u, 12000, 100000, 30000,
+  uint32_t words[SHADOW_WORDS] = {0x032D0A20u | port, 0x02000064u, 12000, 100000, 30000,
                                   buf_high, 10000, 0, 0};
-  for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle + 2 * i, stream_addr(stream, 4 * i), words[i]);
+  for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle + 2 * i, stream_addr(stream, 4 * i), words[i]);
 }
 
 // TABLES
@@ -130,7 +126,7 @@ static void test_register_map(void) {
   expect_read(10, 0x0024, 0xFFFFFF, 0xFFFFFFFFu);
   expect_read(12, 0x002C, 4, 0xFFFFFFFFu);
   expect_read(14, 0x0030, 32, 0xFFFFFFFFu);
-  expect_read(15, stream_addr(7, 0x24), 0x00084810u, 0xFFFFFFFFu);
+  expect_read(15, 0x0034, 0x00084810u, 0xFFFFFFFFu);
   expect_read(16, 0x0040 + 4 * 7, 256, 0xFFFFFFFFu);
   expect_read(18, 0x0040 + 4 * 14, 768, 0xFFFFFFFFu);
   expect_read(20, 0x0080 + 4 * 3, 25, 0xFFFFFFFFu);
@@ -143,7 +139,7 @@ static void test_register_map(void) {
   expect_read(34, stream_addr(7, 0x00), 0, 0xF0C0C080u);
 
   const int unmapped[] = {0x0004, 0x000C, 0x0038, 0x007C, 0x0098, 0x00AC, 0x00F0, 0x0108,
-                          0x0140, 0x1FFC, 0x0034, stream_addr(63, 0x28), stream_addr(0, 0x5C),
+                          0x0140, 0x1FFC, stream_addr(63, 0x24), stream_addr(0, 0x5C),
                           stream_addr(0, 0x70), 0x4000, 0xFFFC};
   for (unsigned i = 0; i < sizeof(unmapped) / sizeof(unmapped[0]); i++) {
     char what[48];
@@ -161,9 +157,8 @@ static void test_register_map(void) {
   expect_read(118, 0x0018, 0x75FF, 0xFFFFFFFFu);
   expect("masked write", mrcm_apb_write(120, 0x0024, -1, 0xF), 0);
   expect_read(122, 0x0024, 0xFFFFFF, 0xFFFFFFFFu);
-  expect("loop limits write", mrcm_apb_write(123, stream_addr(7, 0x24), -1, 0xF), 0);
-  expect_read(123, stream_addr(7, 0x24), 0x000FFF3Fu, 0xFFFFFFFFu);
-  expect_read(123, stream_addr(8, 0x24), 0x00084810u, 0xFFFFFFFFu);
+  expect("loop limits write", mrcm_apb_write(123, 0x0034, -1, 0xF), 0);
+  expect_read(123, 0x0034, 0x000FFF3Fu, 0xFFFFFFFFu);
   expect("address bits 1:0", mrcm_apb_write(124, 0x0031, 7, 0xF), 0);
   expect_read(126, 0x0032, 7, 0xFFFFFFFFu);
   expect("partial shadow", mrcm_apb_write(128, stream_addr(7, 0x04), 0x3F03FFFF, 0x3), 0);
@@ -183,7 +178,7 @@ static void test_stream_flow(void) {
   configure(4, 32, 2, 1000);
   expect("shadow write while STARTING", mrcm_apb_write(50, stream_addr(3, 0x08), 1, 0xF), 1);
   write_ok(60, stream_addr(4, 0x40), 1);
-  expect("DEF_XI2 write while streams run", mrcm_apb_write(62, 0x00A4, 0x800, 0xF), 1);
+  write_ok(62, 0x00A4, 0x800);
   configure(5, 64, 3, 80000);
   write_ok(90, stream_addr(5, 0x40), 1);
 
@@ -208,11 +203,11 @@ static void test_stream_flow(void) {
   expect("allocation of request 4", model.requests[id[4]].alloc, 476);
   expect("twin QP of request 0", mrcm_twin_qp(id[0]), 29);
 
-  // buffer clamp to frame_qp + 3, and stream 5, set up as stream 3, with
-  // stream 3's first QP, because the refused write left DEF_XI2 at 0
+  // buffer clamp to frame_qp + 3, and a frame target of 1920 per block at
+  // xi2 = 2048 (s19.4), which puts frame_qp and the block at qp_max
   id[5] = request(205, 2, 4, 0, 0, 400, 1600, 128, 33, STATUS_OK);
   mrcm_response(2, id[5], 0x001);
-  request(207, 3, 5, 0, 0, 400, 1600, 128, 29, STATUS_OK);
+  request(207, 3, 5, 0, 0, 400, 1600, 128, 45, STATUS_OK);
 
   expect_read(215, stream_addr(3, 0x60), 952, 0xFFFFFFFFu);
   expect_read(217, stream_addr(3, 0x64), 200, 0xFFFFFFFFu);
@@ -353,10 +348,10 @@ static void test_ledger_invariant(void) {
   write_ok(cycle++, 0x0018, 2000);
   write_ok(cycle++, 0x001C, 1000);
   for (int s = 0; s < MAX_STREAMS; s++) {
-    uint32_t words[CONFIG_WORDS] = {(uint32_t)(s & 3) | ((uint32_t)(s % 5) << 4) | 0x022D0500u,
+    uint32_t words[SHADOW_WORDS] = {(uint32_t)(s & 3) | ((uint32_t)(s % 5) << 4) | 0x022D0500u,
                                     0x01000000u | (uint32_t)(50 + s), 8000u + 100u * s, 200000,
                                     50000, 150000, 10000, 0, 0};
-    for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(s, 4 * i), words[i]);
+    for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle++, stream_addr(s, 4 * i), words[i]);
     write_ok(cycle++, stream_addr(s, 0x40), 1);
     frame[s] = next_block[s] = 0;
   }
@@ -750,7 +745,7 @@ static void fit_case(const char* name, const uint32_t rows[][4], int count, uint
 static void test_fit(void) {
   begin_case("model fit");
   mrcm_init(4, 64);
-  model.job_loop_ctrl = 0x00084408u;  // fit_spread 4
+  model.regs.loop_ctrl = 0x00084408u;  // fit_spread 4
 
   // QP 4, 10, 12.5 and 16 give A = 524288, 524288, 306575 and 524288 (the
   // third from e = -2, m = 149, E = 49052). Step 2 with sigma 1.0 has
@@ -771,9 +766,9 @@ static void test_fit(void) {
   // X = 4300 alone, and the sigma step with (rq, rs) = ratio(50574, 4300)
   // gives g1 = 4583. Step 4 has SZ = 52766, xi2 = -806 lifted to 0 again,
   // and ratio(4300, 52766) = (2670, 15).
-  model.job_loop_ctrl = 0x0008FF04u;
+  model.regs.loop_ctrl = 0x0008FF04u;
   fit_case("xi2 at zero", fitted, 4, 4583, 0, 17938, 1, 4039, 0);
-  model.job_loop_ctrl = 0x00084408u;
+  model.regs.loop_ctrl = 0x00084408u;
 
   // Identical Q and statistics give DET = 0, and the predictors DP = 0.
   static const uint32_t identical[3][4] = {
@@ -821,7 +816,7 @@ static void test_fit(void) {
   fit_case_held("held xi2 above its bound", 4096, 2000, narrow, 4, 4096, 411, 25986, 1, ~0u, 0);
   fit_case_held("held xi2 below zero", 4096, -50, narrow, 4, 4096, 0, 27682, 1, ~0u, 0);
 
-  model.job_loop_ctrl = 0x00084810u;
+  model.regs.loop_ctrl = 0x00084810u;
 
   // QP 30 and 32 alternating: Z is 2^(1/12) apart, a relative spread of
   // 5.8%, so at k = 8 both linear steps are near-singular. The sigma step is
@@ -840,9 +835,9 @@ static void test_fit(void) {
                                        {15200000, 448, 256, 0},
                                        {15100000, 576, 256, 0},
                                        {15000000, 704, 256, 0}};
-  model.job_loop_ctrl = 0x0008F810u;
+  model.regs.loop_ctrl = 0x0008F810u;
   fit_bounds_case("XMAX at its cap", 4096, 0, large, 4, 4096, (1 << 23) - 1, 1);
-  model.job_loop_ctrl = 0x00084810u;
+  model.regs.loop_ctrl = 0x00084810u;
   end_case();
 }
 
@@ -912,25 +907,25 @@ static void test_allocation(void) {
   b.left[2] = 2;
   b.javg[2] = -1000;
   b.even[2] = 500;
-  uint32_t spread = 8;
-  expect("target at J / Javg = 2", alloc_step5_target(&b, 2, -744, spread), 666);
-  expect("target at J / Javg = 1/2", alloc_step5_target(&b, 2, -1256, spread), 333);
-  expect("target at J / Javg = 1.41", alloc_step5_target(&b, 2, -872, spread), 585);
-  expect("share at the upper bound", alloc_step5_target(&b, 2, 9000, spread), 750);
-  expect("share at the lower bound", alloc_step5_target(&b, 2, -9000, spread), 250);
+  expect("target at J / Javg = 2", alloc_step5_target(&b, 2, -744), 666);
+  expect("target at J / Javg = 1/2", alloc_step5_target(&b, 2, -1256), 333);
+  expect("target at J / Javg = 1.41", alloc_step5_target(&b, 2, -872), 585);
+  expect("share at the upper bound", alloc_step5_target(&b, 2, 9000), 750);
+  expect("share at the lower bound", alloc_step5_target(&b, 2, -9000), 250);
   b.hgops_begun = 2;
-  expect("uniform target in the second HGOP", alloc_step5_target(&b, 2, -744, spread), 500);
+  expect("uniform target in the second HGOP", alloc_step5_target(&b, 2, -744), 500);
   b.hgops_begun = 3;
   b.remaining[2] = -5;
-  expect("target of a spent level at the lower bound", alloc_step5_target(&b, 2, -744, spread), 250);
-  spread = 0;
-  expect("target of a spent level at spread 0", alloc_step5_target(&b, 2, -744, spread), 500);
+  expect("target of a spent level at the lower bound", alloc_step5_target(&b, 2, -744), 250);
+  model.regs.loop_ctrl = 0x00004404u;
+  expect("target of a spent level at spread 0", alloc_step5_target(&b, 2, -744), 500);
   b.even[2] = 0;
-  expect("target at Tmid 0", alloc_step5_target(&b, 2, 9000, spread), 0);
-  spread = 15;
+  expect("target at Tmid 0", alloc_step5_target(&b, 2, 9000), 0);
+  model.regs.loop_ctrl = 0x000F4404u;
   b.even[2] = 1001;
   b.remaining[2] = 100000;
-  expect("share at spread 15", alloc_step5_target(&b, 2, 9000, spread), 1001 + 938);
+  expect("share at spread 15", alloc_step5_target(&b, 2, 9000), 1001 + 938);
+  model.regs.loop_ctrl = 0x00084408u;
 
   // Sensitivity and frame QP: NP = 768, LOG2(768) = 39260, QP 28 gives
   // lq = 16384, so J = ((1700 >> 1) - 28672) >> 4 = -1739. With T = 12000 over
@@ -951,7 +946,6 @@ static void test_allocation(void) {
     s->cfg.blocks = 100;
     s->cfg.qp_min = 10;
     s->cfg.qp_max = 45;
-    s->cfg.loop_ctrl = 0x00084408u;
     expect("sensitivity", alloc_step4_sensitivity(lv, &numerator), -1739);
     expect("predicted numerator", numerator, 768);
     memset(&s->budget, 0, sizeof(s->budget));
@@ -973,7 +967,7 @@ static void test_allocation(void) {
 
     // Step limit 4 around qprev: the model's 27 from 35 down to 31, from 19
     // up to 23, and from 31 or 23 within reach. Other levels are apart.
-    s->cfg.loop_ctrl = 0x00084404u;
+    model.regs.loop_ctrl = 0x00084404u;
     s->budget.qp_prev[1] = 35;
     expect("frame QP step down at the limit", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 31);
     expect("frame QP within the step", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 27);
@@ -995,12 +989,12 @@ static void test_allocation(void) {
     expect("step from 2 up to 6, then qp_min", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 10);
 
     // qp_step 0 holds the level's QP, and 51 never binds.
-    s->cfg.loop_ctrl = 0x00084400u;
+    model.regs.loop_ctrl = 0x00084400u;
     s->budget.qp_prev[1] = 40;
     expect("frame QP at step 0", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 40);
-    s->cfg.loop_ctrl = 0x00084433u;
+    model.regs.loop_ctrl = 0x00084433u;
     expect("frame QP at step 51", alloc_step8_frame_qp(s, lv, 1, 1, 12000, numerator), 27);
-    s->cfg.loop_ctrl = 0x00084408u;
+    model.regs.loop_ctrl = 0x00084408u;
 
     // The xi2 rule ignores the step: qprev 20, target at xi2.
     s->budget.qp_prev[1] = 20;
@@ -1011,7 +1005,7 @@ static void test_allocation(void) {
     // I frames against I frames, at the reset step of 16: the model's 27
     // from an I frame at 50 gives 34, with the P slot at 27 untouched, and
     // the next P frame is limited against 27, not against the I frame.
-    s->cfg.loop_ctrl = 0x00084810u;
+    model.regs.loop_ctrl = 0x00084810u;
     s->budget.qp_prev[0] = 27;
     s->budget.qp_valid[0] = 1;
     s->budget.qp_prev[STEP_SLOT_I] = 50;
@@ -1087,14 +1081,14 @@ static void test_allocation(void) {
   {
     static const int bits[8] = {2000, 1000, 300, 400, 2183, 1091, 546, 546};
     static const int64_t targets[10] = {2666, 667, 333, 334, 2183, 1091, 546, 546, 2644, 661};
-    uint32_t words[CONFIG_WORDS] = {0x022D0A22u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
+    uint32_t words[SHADOW_WORDS] = {0x022D0A22u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
                                     0x10204080u, 0x0810u};
     long long cycle = 1;
     int qp, status, p_frame_qp = -1;
     write_ok(cycle++, 0x0018, 100);
     write_ok(cycle++, 0x001C, 50);
     write_ok(cycle++, 0x00A4 + 32, 532);
-    for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(6, 4 * i), words[i]);
+    for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle++, stream_addr(6, 4 * i), words[i]);
     write_ok(cycle++, stream_addr(6, 0x40), 1);
     cycle = 200;
     for (int f = 0; f < 8; f++) {
@@ -1127,23 +1121,21 @@ static void test_allocation(void) {
 // COMMIT GROUPS
 // G = 4 and two HGOPs per period. A commit written during frame 5 is carried
 // by frame end 5, both groups apply at record 8 (job 6), and CTRL.commit
-// clears with job 7. Its LOOP_CTRL comes with the weights and limits, and the
-// fit of job 7 still reads the limits of frame 7.
+// clears with job 7.
 static void test_commit(void) {
   begin_case("commit");
   mrcm_init(4, 64);
-  uint32_t words[CONFIG_WORDS] = {0x022D0A21u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
+  uint32_t words[SHADOW_WORDS] = {0x022D0A21u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
                                   0x10204080u, 0x0810u};
   long long cycle = 1;
   write_ok(cycle++, 0x0018, 100);
   write_ok(cycle++, 0x001C, 50);
-  for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(7, 4 * i), words[i]);
+  for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle++, stream_addr(7, 4 * i), words[i]);
   write_ok(cycle++, stream_addr(7, 0x40), 1);
 
   for (int f = 0; f < 9; f++) {
     long long end = 220 + 200 * f;
     if (f == 5) {
-      write_ok(end - 102, stream_addr(7, 0x24), 0x000F0C05u);
       write_ok(end - 100, stream_addr(7, 0x00), 0x02280A21u);
       write_ok(end - 98, stream_addr(7, 0x04), 0x02000014u);
       write_ok(end - 96, stream_addr(7, 0x40), 5);
@@ -1163,8 +1155,6 @@ static void test_commit(void) {
              0);
     }
     frame_end(end, 1ull << 7);
-    if (f == 7) expect("loop limits of job 7", model.job_loop_ctrl, 0x00084810u);
-    if (f == 8) expect("loop limits of job 8", model.job_loop_ctrl, 0x000F0C05u);
   }
 
   const frame_record* before = find_record(&model.streams[7], 7);
@@ -1173,8 +1163,6 @@ static void test_commit(void) {
   expect("record 7 N", before ? before->blocks : 0, 10);
   expect("record 8 qp_max", after ? after->qp_max : 0, 40);
   expect("record 8 N", after ? after->blocks : 0, 20);
-  expect("record 7 LOOP_CTRL", before ? before->loop_ctrl : 0, 0x00084810u);
-  expect("record 8 LOOP_CTRL", after ? after->loop_ctrl : 0, 0x000F0C05u);
   expect("protocol faults", mrcm_protocol_faults(), 0);
   end_case();
 }
@@ -1230,11 +1218,9 @@ static void test_guard_waits(void) {
   expect_read(1480, stream_addr(0, 0x44), 0x10, 0x0000FFFFu);
   write_ok(1500, stream_addr(0, 0x40), 1);
   status_of(1501, 0, 0, 0, 1, STATUS_INACTIVE);
-  mrcm_response(0, status_of(1502, 0, 0, 0, 1, STATUS_OK), 0x001);
-  mrcm_feedback(1550, 0, 0x001, 0, 0, 1, 100);
+  status_of(1502, 0, 0, 0, 1, STATUS_OK);
 
-  // a spacing begun under 0 is not lengthened by a write in its cycle, with
-  // frame 0 fed back, so job 0 is done at its frame end
+  // a spacing begun under 0 is not lengthened by a write in its cycle
   frame_end(1600, 1);
   write_ok(1600, 0x0018, 400);
   frame_end(1601, 1);
@@ -1318,10 +1304,10 @@ static void test_frame_end_flush(void) {
 // low one.
 static void configure_buffer(int stream, long long cycle, uint32_t size, uint32_t init,
                              uint32_t high, uint32_t low) {
-  uint32_t words[CONFIG_WORDS] = {0x0F330A00u | (uint32_t)(stream & 3), 0x01000004u, 40000, size,
+  uint32_t words[SHADOW_WORDS] = {0x0F330A00u | (uint32_t)(stream & 3), 0x01000004u, 40000, size,
                                   init, high, low, 0, 0};
-  for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle + i, stream_addr(stream, 4 * i), words[i]);
-  write_ok(cycle + CONFIG_WORDS, stream_addr(stream, 0x40), 1);
+  for (int i = 0; i < SHADOW_WORDS; i++) write_ok(cycle + i, stream_addr(stream, 4 * i), words[i]);
+  write_ok(cycle + SHADOW_WORDS, stream_addr(stream, 0x40), 1);
 }
 
 static void test_signed_buffer(void) {
@@ -1394,184 +1380,6 @@ static void test_signed_buffer(void) {
   end_case();
 }
 
-// PER-STREAM LOOP LIMITS
-// Streams 6 and 7 run the G = 4 stream of the allocation case side by side,
-// stream 7 with target_spread 0. Record 3 of level 2 takes what record 2
-// left of Rem[2], 667 - 333 = 334, on stream 6, and Tmid[2] = 333 on stream
-// 7. Each job fits with the limits of its own stream's frame.
-static void test_stream_loop_limits(void) {
-  begin_case("per-stream loop limits");
-  mrcm_init(4, 64);
-  uint32_t words[CONFIG_WORDS] = {0x022D0A22u, 0x0200000Au, 1000, 1000000, 0, 0x7FFFFFFF, 0,
-                                  0x10204080u, 0x0810u};
-  static const int64_t targets[2][4] = {{2666, 667, 333, 334}, {2666, 667, 333, 333}};
-  long long cycle = 1;
-  write_ok(cycle++, 0x0018, 100);
-  write_ok(cycle++, 0x001C, 50);
-  for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(6, 4 * i), words[i]);
-  words[0] |= 1;
-  for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(7, 4 * i), words[i]);
-  write_ok(cycle++, stream_addr(7, 0x24), 0x00004810u);
-  expect_read(cycle++, stream_addr(7, 0x24), 0x00004810u, 0xFFFFFFFFu);
-  expect_read(cycle++, stream_addr(6, 0x24), 0x00084810u, 0xFFFFFFFFu);
-  write_ok(cycle++, stream_addr(6, 0x40), 1);
-  write_ok(cycle++, stream_addr(7, 0x40), 1);
-
-  cycle = 200;
-  for (int f = 0; f < 2; f++) {
-    for (int k = 0; k < 2; k++)
-      mrcm_response(2 + k, status_of(cycle + k, 2 + k, 6 + k, f, 0, STATUS_OK), 0x020 + f);
-    for (int k = 0; k < 2; k++) mrcm_feedback(cycle + 10 + k, 2 + k, 0x020 + f, 6 + k, f, 0, 900);
-    frame_end(cycle + 20, 1ull << 6);
-    expect("loop limits of stream 6's job", model.job_loop_ctrl, 0x00084810u);
-    frame_end(cycle + 21, 1ull << 7);
-    expect("loop limits of stream 7's job", model.job_loop_ctrl, 0x00004810u);
-    cycle += 200;
-  }
-  for (int k = 0; k < 2; k++) {
-    for (int f = 0; f < 4; f++) {
-      char what[48];
-      snprintf(what, sizeof(what), "target of stream %d frame %d", 6 + k, f);
-      expect(what, record_target(6 + k, f), targets[k][f]);
-    }
-  }
-  const frame_record* rec = find_record(&model.streams[7], 3);
-  expect("LOOP_CTRL of stream 7 record 3", rec ? rec->loop_ctrl : 0, 0x00004810u);
-  expect("protocol faults", mrcm_protocol_faults(), 0);
-  end_case();
-}
-
-// DEFAULTS AND INITIAL QPS
-// Writes to DEF_* and INITQP_* are refused while any stream is STARTING,
-// ACTIVE or FLUSHING, and carried out again from the cycle the last one is
-// DISABLED. A start reads the values accepted before it.
-static void test_defaults_refused(void) {
-  begin_case("defaults refused");
-  mrcm_init(4, 64);
-  write_ok(1, 0x0018, 100);
-  write_ok(3, 0x001C, 50);
-  write_ok(5, 0x00A4, 0x800);
-  configure(3, 10, 1, 80000);
-  configure(4, 27, 2, 80000);
-
-  // STARTING from 51 and ACTIVE from 151
-  write_ok(50, stream_addr(3, 0x40), 1);
-  expect("DEF_SIGMA write in the first cycle of STARTING", mrcm_apb_write(51, 0x00A0, 0x2000, 0xF), 1);
-  expect("INITQP_QP write while STARTING", mrcm_apb_write(53, 0x0080, 20, 0xF), 1);
-  expect("INITQP_THRESH write without strobes", mrcm_apb_write(55, 0x0040, 5, 0x0), 1);
-  expect_read(57, 0x00A0, 0x1000, 0xFFFFFFFFu);
-  expect_read(59, 0x0080, 40, 0xFFFFFFFFu);
-  expect_read(61, 0x0040, 77, 0xFFFFFFFFu);
-
-  // T = 12000 over N = 100 is 1920 per block at xi2 = 2048 (s19.4), which
-  // puts frame_qp and the block at qp_max
-  request(160, 1, 3, 0, 0, 400, 1600, 128, 45, STATUS_OK);
-  expect("DEF_XI2 write while ACTIVE", mrcm_apb_write(170, 0x00A4, 0, 0xF), 1);
-  expect_read(172, 0x00A4, 0x800, 0xFFFFFFFFu);
-
-  // FLUSHING from 181 to 280, DISABLED from 281
-  write_ok(180, stream_addr(3, 0x40), 0);
-  expect("DEF_XI2 write in the last cycle of FLUSHING", mrcm_apb_write(280, 0x00A4, 0, 0xF), 1);
-  expect("DEF_XI2 write as the stream is DISABLED", mrcm_apb_write(281, 0x00A4, 0, 0xF), 0);
-  expect_read(283, 0x00A4, 0, 0xFFFFFFFFu);
-
-  // Started again, the stream takes xi2 = 0 and the initial QP of 30 for two
-  // thresholds met, so its first block has QP 29. A flush with enable then
-  // restarts it in the cycle FLUSHING ends.
-  write_ok(290, stream_addr(3, 0x40), 1);
-  request(400, 1, 3, 0, 0, 400, 1600, 128, 29, STATUS_OK);
-  write_ok(410, stream_addr(3, 0x40), 3);
-  expect("DEF_SIGMA write in the cycle of a restart", mrcm_apb_write(511, 0x00A0, 0x2000, 0xF), 1);
-  expect_read(520, stream_addr(3, 0x44), 0x21, 0x0000FFFFu);
-
-  // one stream still ACTIVE refuses the write, none accepts it
-  write_ok(530, stream_addr(4, 0x40), 1);
-  write_ok(700, stream_addr(3, 0x40), 0);
-  expect("INITQP_QP write with stream 4 ACTIVE", mrcm_apb_write(801, 0x0080, 20, 0xF), 1);
-  expect_read(810, stream_addr(3, 0x44), 0x30, 0x0000FFFFu);
-  write_ok(820, stream_addr(4, 0x40), 0);
-  expect("INITQP_QP write with every stream DISABLED", mrcm_apb_write(921, 0x0080, 20, 0xF), 0);
-  expect_read(923, 0x0080, 20, 0xFFFFFFFFu);
-  expect("protocol faults", mrcm_protocol_faults(), 0);
-  if (case_failures) mrcm_dump_stream(3);
-  end_case();
-}
-
-// LATE FRAMES
-// GUARD_CYCLES 100 and FB_TIMEOUT 500 break the rule of the guard. Streams 8
-// and 9 have G = 1. Stream 8 loses the feedback of frame 0, so its frame ends
-// are ignored until frame 0 times out at 800, and stream 9's are taken at
-// the guard. A commit of stream 8 is carried by frame end 1 at 801, applies
-// at record 3 and retires with job 2, which waits for frame 2's timeout at
-// 1500.
-static void test_late_frames(void) {
-  const stream_state* late = &model.streams[8];
-  uint32_t words[CONFIG_WORDS] = {0x022D0A00u, 0x0100000Au, 1000, 1000000, 100000, 0x7FFFFFFF, 0,
-                                  0x10204080u, 0x0810u};
-  long long cycle = 5;
-  int id;
-  begin_case("late frames");
-  mrcm_init(4, 64);
-  write_ok(1, 0x0018, 100);
-  write_ok(3, 0x001C, 500);
-  for (int k = 0; k < 2; k++) {
-    words[0] = 0x022D0A00u | (uint32_t)k;
-    for (int i = 0; i < CONFIG_WORDS; i++) write_ok(cycle++, stream_addr(8 + k, 4 * i), words[i]);
-  }
-  write_ok(30, stream_addr(8, 0x40), 1);
-  write_ok(32, stream_addr(9, 0x40), 1);
-
-  mrcm_response(0, status_of(200, 0, 8, 0, 0, STATUS_OK), 0x010);
-  mrcm_response(1, status_of(202, 1, 9, 0, 0, STATUS_OK), 0x011);
-  mrcm_feedback(250, 1, 0x011, 9, 0, 0, 100);
-  frame_end(300, 3ull << 8);
-  write_ok(310, stream_addr(8, 0x40), 5);
-
-  mrcm_response(1, status_of(350, 1, 9, 1, 0, STATUS_OK), 0x012);
-  mrcm_response(0, status_of(352, 0, 8, 1, 0, STATUS_OK), 0x013);
-  mrcm_feedback(360, 1, 0x012, 9, 1, 0, 100);
-  mrcm_feedback(362, 0, 0x013, 8, 1, 0, 100);
-  frame_end(400, 3ull << 8);
-  expect("FE_IGNORED of stream 8 at 400", late->error_set_cycle[ERR_FE_IGNORED], 400);
-
-  // the pipeline of stream 8 has moved on to frame 2
-  status_of(450, 0, 8, 2, 0, STATUS_FRAME);
-  mrcm_response(1, status_of(452, 1, 9, 2, 0, STATUS_OK), 0x014);
-  mrcm_feedback(460, 1, 0x014, 9, 2, 0, 100);
-  expect_read(462, stream_addr(8, 0x48), 0, 0xFFFFFFFFu);
-  frame_end(500, 3ull << 8);
-  expect_frame("frame of stream 9 after three frame ends", 9, 3);
-  expect_frame("frame of stream 8 with frame 0 open", 8, 1);
-  expect_read(600, stream_addr(9, 0x48), 0x80000002u, 0xFFFFFFFFu);
-  expect_read(602, stream_addr(9, 0x54), 0, 0xFFFFFFFFu);
-
-  // frame 0 times out in the cycle of a frame end, which is still ignored
-  frame_end(800, 1ull << 8);
-  expect("FE_IGNORED of stream 8 at 800", late->error_set_cycle[ERR_FE_IGNORED], 800);
-  frame_end(801, 1ull << 8);
-  expect_frame("frame of stream 8 after frame 0 timed out", 8, 2);
-  expect_read(850, stream_addr(8, 0x48), 0, 0);
-  expect_read(901, stream_addr(8, 0x48), 0x80000001u, 0xFFFFFFFFu);
-  expect_read(903, stream_addr(8, 0x44), 0x00020002u, 0xFFFFFFFFu);
-  expect_read(905, stream_addr(8, 0x54), 0x128, 0xFFFFFFFFu);
-
-  // CTRL.commit stays set while job 2 waits for frame 2
-  id = status_of(920, 0, 8, 2, 0, STATUS_OK);
-  mrcm_response(0, id, 0x015);
-  frame_end(1000, 1ull << 8);
-  expect_read(1200, stream_addr(8, 0x40), 5, 0xFFFFFFFFu);
-  expect_read(1202, stream_addr(8, 0x48), 0x80000001u, 0xFFFFFFFFu);
-  expect("shadow write before job 2", mrcm_apb_write(1210, stream_addr(8, 0x08), 9, 0xF), 1);
-  expect_read(1550, stream_addr(8, 0x40), 1, ~4u);
-  expect_read(1552, stream_addr(8, 0x48), 0, 0);
-  expect_read(1600, stream_addr(8, 0x40), 1, 0xFFFFFFFFu);
-  expect_read(1602, stream_addr(8, 0x48), 0x80000002u, 0xFFFFFFFFu);
-  expect("shadow write after job 2", mrcm_apb_write(1610, stream_addr(8, 0x08), 9, 0xF), 0);
-  expect("protocol faults", mrcm_protocol_faults(), 0);
-  if (case_failures) mrcm_dump_stream(8);
-  end_case();
-}
-
 int main(void) {
   test_tables();
   test_ratio();
@@ -1588,9 +1396,6 @@ int main(void) {
   test_guard_waits();
   test_frame_end_flush();
   test_signed_buffer();
-  test_stream_loop_limits();
-  test_defaults_refused();
-  test_late_frames();
   printf("%d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed ? 1 : 0;
 }
