@@ -611,13 +611,22 @@ QP. Sums are exact, so their order does not matter, and nothing is rounded
 except where a formula shows it. A job whose frame had no served block writes
 no history entry and leaves the level word as it was.
 
-Two helpers are used beyond Block QP:
+These helpers are used beyond Block QP:
 
 * ``ratio(num, den)`` is step 6 of Block QP applied to any num, den > 0, so
   s may be negative. Its value is ``q * 2^-s``.
 * ``scale(x, k)`` is ``x << k`` for k >= 0 and ``x >> -k`` otherwise. Where a
   scaled value is bounded by ``min``, the bound applies to the exact value, so
   a left shift never wraps.
+* ``rsqrt(x) = (isqrt(x << 2) + 1) >> 1`` is the square root of x rounded to
+  nearest.
+* ``rratio(num, den)`` is ``ratio(num, den)`` with its quotient rounded to
+  nearest, ``q = min(floor((mn * 8192 + md) / (2 * md)), 8191)``, and the same
+  s. The cap only takes a quotient of 8192 back to 8191.
+* ``rscale(x, k)`` is ``scale(x, k)`` for k >= 0 and
+  ``(x + 2^(-k - 1)) >> -k`` otherwise, a right shift rounded to nearest.
+
+Ties round up in all three.
 
 Entries
 ~~~~~~~
@@ -627,8 +636,8 @@ level's ring, counting the entry just written, and numbers them i = 0 to
 n - 1 from the oldest. From each entry's ``bits_avg`` (S, u20.4), ``qp_avg``
 (qp), ``mad_avg`` and ``vod_avg`` it forms these terms:
 
-* ``sv = isqrt(vod_avg << 8)`` and ``sm = isqrt(mad_avg << 8)``, u10.6 as in
-  Block QP;
+* ``sv = rsqrt(vod_avg << 8)`` and ``sm = rsqrt(mad_avg << 8)``, u10.6 as in
+  Block QP but rounded;
 * ``t = 64 - qp``, ``e = floor(t / 96)`` (-10 to 0), ``r = t - 96 * e``,
   ``m = floor(8 * r / 3)`` and ``E = EXP2_TAB[m]``, so that ``E * 2^(e - 15)``
   is 1/Q = 2^((4 - QP) / 6);
@@ -638,7 +647,7 @@ n - 1 from the oldest. From each entry's ``bits_avg`` (S, u20.4), ``qp_avg``
 For a sigma g (u4.12) the entry's regressor is
 
 * ``W = ((g * A) >> 12) + B``, the model numerator over Q in u.16, and
-* ``Z = isqrt(W << 8)``, its square root in u.12.
+* ``Z = rsqrt(W << 8)``, its square root in u.12.
 
 Linear step
 ~~~~~~~~~~~
@@ -660,17 +669,18 @@ and the fields ``fit_spread`` (k) and ``xi2_share`` (m) of ``LOOP_CTRL``.
    a relative spread of Z of at most 2^(-k/2). Such a step takes
    ``xi2 = clamp(h, 0, XMAX)`` and fits xi1 alone (step 7).
 5. Otherwise the step is non-physical if ``NUM <= 0``, which is xi1 at or
-   below zero. If not, ``(qx, sx) = ratio(NUM, DET)``,
-   ``P = min(scale(qx * SZ, -sx), 2^44)``, ``x = floor((SS - P) / n)`` and
-   ``xi2 = clamp(x, 0, XMAX)``.
+   below zero. If not, ``(qx, sx) = rratio(NUM, DET)``,
+   ``P = min(rscale(qx * SZ, -sx), 2^44)``,
+   ``x = floor((SS - P + floor(n / 2)) / n)``, which is the mean rounded to
+   nearest, and ``xi2 = clamp(x, 0, XMAX)``.
 6. If step 5 left x within [0, XMAX], the step ends with xi1 =
    ``qx * 2^(8 - sx)`` bits per block per unit of sqrt(NM/Q), and its
-   reciprocal is ``(rq, rs) = ratio(DET, NUM)``. Otherwise it goes on to
+   reciprocal is ``(rq, rs) = rratio(DET, NUM)``. Otherwise it goes on to
    step 7 with the bounded xi2.
 7. xi1 alone. With ``X = SS - n * xi2``, the step is non-physical if
-   X <= 0. Otherwise ``(qx, sx) = ratio(X, SZ)``, so that the model passes
+   X <= 0. Otherwise ``(qx, sx) = rratio(X, SZ)``, so that the model passes
    through the mean of the entries, and the reciprocal of xi1 is
-   ``(rq, rs) = ratio(SZ, X)``. xi1 is ``qx * 2^(8 - sx)`` as in step 6,
+   ``(rq, rs) = rratio(SZ, X)``. xi1 is ``qx * 2^(8 - sx)`` as in step 6,
    because X / SZ and NUM / DET carry the same scale.
 
 The results of a step that is neither singular nor non-physical are xi2
@@ -703,14 +713,14 @@ Let g0 be the level's stored ``sigma``.
 3. Sigma step (equation 52). If step 2 was near-singular, the sigma step is
    skipped and g1 starts as g0. Otherwise, with ``(rq, rs)`` and xi2 of step 2,
    form for each entry ``d = S - xi2``,
-   ``U = sgn(d) * min(scale(|d| * rq, -rs), 2^20 - 1)`` (u.12 with sign,
-   (S - xi2)/xi1) and ``T = (U * U) >> 8`` (u.16). Then
+   ``U = sgn(d) * min(rscale(|d| * rq, -rs), 2^20 - 1)`` (u.12 with sign,
+   (S - xi2)/xi1) and ``T = (U * U + 128) >> 8`` (u.16). Then
    ``SN = sum((T - B) * A)`` and ``SD = sum(A * A)``.
 
    * If SD = 0, g1 starts as g0.
    * Else if SN <= 0, the fit is non-physical.
-   * Else, with ``(qs, ss) = ratio(SN, SD)``,
-     ``g1 = min(scale(qs, 12 - ss), 65535)``. If g1 = 0, the fit is
+   * Else, with ``(qs, ss) = rratio(SN, SD)``,
+     ``g1 = min(rscale(qs, 12 - ss), 65535)``. If g1 = 0, the fit is
      non-physical.
 
    Step 3 ends, in every case, with ``g1 = clamp(g1, 1024, 16384)``, which
@@ -735,6 +745,36 @@ history cannot tell sigma either, so the sigma step is skipped, but the clamp
 still applies, so a default outside the range (``DEF_SIGMA`` is u4.12) is
 brought into it by the first fit that gets past step 2, and step 4
 then runs with the clamped sigma.
+
+Rounding
+~~~~~~~~
+
+The fit rounds the square roots, the ratios, the mean x and the right shifts
+of P, U, T and g1 to nearest because their floors bias sigma one way. With
+floors, a noise-free history fitted from the parameters that generated it
+lost a few units of sigma's last place in every fit. The floors of Z, of U,
+of the mantissas of xi1, its reciprocal and sigma, and of g1 each lowered
+sigma, the floor of x raised it by less than they lowered it together, and
+the floors of sv and sm lowered it a little more. A fit takes back only a
+small part of an error in sigma, so successive fits added the bias up, and
+the closed loop's levels drifted toward the sigma floor. W, A and B keep their floors,
+because their errors are small against those of Z and U.
+
+Rounding leaves errors of either sign, and a fit can still move sigma by a
+few units of its last place. Successive fits carry such an error only until
+the rounding of g1 holds sigma still, so the model stays near the truth
+instead of drifting. We hold the fit to these limits: a noise-free history
+of 16 entries, fitted 200 times in succession from the parameters that
+generated it, keeps sigma within 0.04, xi1 within 1.5% and xi2 within 0.25
+bits per block of them after every fit, and over 20 such histories the mean
+error of sigma after the last fit is within 0.004. The limits of a single
+history allow for the walk along the sigma/xi1 valley that errors of one
+sign can start before g1 settles. The mean limit is the test for drift,
+which moves every history the same way. The limits hold on histories on
+which the three steps converge in real arithmetic, that is, where a
+real-valued fit from a sigma 0.05 above the truth lowers it by more than a
+fit from 0.05 below lowers that one. On the other histories sigma walks off
+in real arithmetic too.
 
 MAD and VOD predictors
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -905,8 +945,8 @@ only when it wrote a history entry. With the level word of the frame's level
 as the fit left it (``sigma``, ``xi2`` and ``log2_xi1``) and the new entry's
 ``bits_avg`` (S) and its terms A and B from Entries:
 
-* ``W = ((sigma * A) >> 12) + B`` and ``Z = isqrt(W << 8)``, the entry's
-  regressor for the stored sigma;
+* ``W = ((sigma * A) >> 12) + B`` and ``Z = rsqrt(W << 8)``, the entry's
+  regressor for the stored sigma as in Model fit;
 * ``X = S - xi2``;
 * if Z > 0 and X > 0,
   ``xoff = clamp(LOG2(X) - LOG2(Z) + 8 * 4096 - log2_xi1, -4 * 4096, 4 * 4096)``,

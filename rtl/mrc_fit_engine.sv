@@ -51,7 +51,7 @@ module mrc_fit_engine
   localparam int unsigned SIGMA_SUM_W = 64;
 
   // XI2 WIDTHS
-  localparam int unsigned P_RAW_W = RATIO_W + SZ_W;
+  localparam int unsigned P_RAW_W = RATIO_W + SZ_W + 1;  // with the rounding half
   localparam int unsigned P_LIMIT_W = 44;
   localparam int unsigned P_W = P_LIMIT_W + 1;
   localparam int unsigned X_W = P_W + 1;
@@ -325,6 +325,7 @@ module mrc_fit_engine
   logic signed [7:0] xi1_shift_q;
   logic [P_RAW_W-1:0] p_low_q;
   logic [P_RAW_W-1:0] p_high_q;
+  logic [P_RAW_W-1:0] p_half;
   logic [P_RAW_W-1:0] p_raw_q;
   logic [P_W-1:0] p_q;
   logic signed [X_W-1:0] offset_q;
@@ -428,7 +429,8 @@ module mrc_fit_engine
   end
 
   mrc_fit_ratio #(
-      .OPERAND_W(SIGMA_SUM_W)
+      .OPERAND_W(SIGMA_SUM_W),
+      .ROUND    (1'b1)
   ) u_ratio (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -463,21 +465,29 @@ module mrc_fit_engine
     end
   end
 
-  // x = floor((SS - P) / n), with floor of a negative value taken as
-  // -floor((|x| + n - 1) / n) because the divider is unsigned.
+  // P is rounded by adding half of its last place before the shift.
+  always_comb begin
+    p_half = '0;
+    if (xi1_shift_q > 0 && xi1_shift_q <= 8'(P_RAW_W)) begin
+      p_half = P_RAW_W'(1) << (xi1_shift_q - 1);
+    end
+  end
+
+  // x = floor((SS - P + floor(n / 2)) / n), with floor of a negative value
+  // taken as -floor((|x| + n - 1) / n) because the divider is unsigned.
   always_ff @(posedge clk) begin
     if (state_q == ENG_LIN_PRODUCT) begin
       p_low_q  <= P_RAW_W'(xi1_quotient_q * sum_z_q[11:0]);
       p_high_q <= P_RAW_W'(xi1_quotient_q * sum_z_q[SZ_W-1:12]);
     end
     if (state_q == ENG_LIN_PRODUCT_SUM) begin
-      p_raw_q <= (p_high_q << 12) + p_low_q;
+      p_raw_q <= (p_high_q << 12) + p_low_q + p_half;
     end
     if (state_q == ENG_LIN_SCALE) begin
       p_q <= scale_p(p_raw_q, xi1_shift_q);
     end
     if (state_q == ENG_LIN_OFFSET) begin
-      offset_q <= $signed(X_W'(sum_s_q)) - $signed({1'b0, p_q});
+      offset_q <= $signed(X_W'(sum_s_q)) - $signed({1'b0, p_q}) + $signed(X_W'(count_q >> 1));
     end
     if (state_q == ENG_LIN_MAGNITUDE) begin
       offset_negative_q <= offset_q < 0;
@@ -579,6 +589,7 @@ module mrc_fit_engine
   logic signed [7:0] sigma_shift_q;
   logic signed [7:0] sigma_left;
   logic [RATIO_W+SIGMA_W-1:0] sigma_wide;
+  logic [RATIO_W:0] sigma_half;  // qs shifted to one place below g1's last
   logic [SIGMA_W-1:0] sigma_scaled;
 
   always_ff @(posedge clk) begin
@@ -588,11 +599,12 @@ module mrc_fit_engine
     end
   end
 
-  // g1 = min(scale(qs, 12 - ss), 65535)
+  // g1 = min(rscale(qs, 12 - ss), 65535)
   assign sigma_left = 8'sd12 - sigma_shift_q;
 
   always_comb begin
     sigma_wide = '0;
+    sigma_half = '0;
     if (sigma_left >= 0) begin
       if (sigma_left > 8'sd16) begin
         sigma_scaled = '1;
@@ -600,8 +612,11 @@ module mrc_fit_engine
         sigma_wide   = (RATIO_W + SIGMA_W)'(sigma_quotient_q) << sigma_left;
         sigma_scaled = (sigma_wide >> SIGMA_W) != '0 ? '1 : sigma_wide[SIGMA_W-1:0];
       end
+    end else if (-sigma_left > 8'sd16) begin
+      sigma_scaled = '0;
     end else begin
-      sigma_scaled = (-sigma_left >= 8'sd16) ? '0 : SIGMA_W'(sigma_quotient_q >> (-sigma_left));
+      sigma_half   = {1'b0, sigma_quotient_q} >> (-sigma_left - 8'sd1);
+      sigma_scaled = (SIGMA_W'(sigma_half) + 1'b1) >> 1;
     end
   end
 

@@ -25,7 +25,7 @@ module mrc_fit_sigma_pass
 
   localparam int unsigned D_W = FIT_S_W + 2;
   localparam int unsigned DMAG_W = FIT_S_W + 1;
-  localparam int unsigned DQ_W = DMAG_W + RATIO_W;
+  localparam int unsigned DQ_W = DMAG_W + RATIO_W + 1;  // with the rounding half
   localparam int unsigned U_W = 20;
   localparam int unsigned T_W = 32;
   localparam int unsigned TB_W = T_W + 1;
@@ -39,6 +39,7 @@ module mrc_fit_sigma_pass
   logic [DMAG_W-1:0] g_mag_q;
   logic [DQ_W-1:0] g_dq_low_q;
   logic [DQ_W-1:0] g_dq_high_q;
+  logic [DQ_W-1:0] dq_half;
   logic [DQ_W-1:0] g_dq_q;
   logic [U_W-1:0] g_u_q;
   logic [2*U_W-1:0] g_uu_low_q;
@@ -61,7 +62,8 @@ module mrc_fit_sigma_pass
   logic signed [SIGMA_SUM_W-1:0] sum_n_q;
   logic [SIGMA_SUM_W-1:0] sum_d_q;
 
-  // Saturating scale(value, -shift) for the (S - xi2) / xi1 term.
+  // Saturating scale(value, -shift) for the (S - xi2) / xi1 term. A right
+  // shift is rounded by the half that stage 3 adds.
   function automatic logic [U_W-1:0] scale_u(input logic [DQ_W-1:0] value,
                                              input logic signed [7:0] shift);
     logic [DQ_W+U_W-1:0] wide;
@@ -78,6 +80,15 @@ module mrc_fit_sigma_pass
       scale_u = (wide >> U_W) != '0 ? '1 : wide[U_W-1:0];
     end
   endfunction
+
+  // Half of the last place that scale_u keeps, 0 for a left shift or none.
+  // The shift holds still through the pass.
+  always_comb begin
+    dq_half = '0;
+    if (in_recip_shift > 0 && in_recip_shift <= 8'(DQ_W)) begin
+      dq_half = DQ_W'(1) << (in_recip_shift - 1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,7 +141,7 @@ module mrc_fit_sigma_pass
       g_dq_high_q <= DQ_W'(g_mag_q[DMAG_W-1:13] * in_recip_quotient);
     end
     if (gv_q[3]) begin
-      g_dq_q <= (g_dq_high_q << 13) + g_dq_low_q;
+      g_dq_q <= (g_dq_high_q << 13) + g_dq_low_q + dq_half;
     end
     if (gv_q[4]) begin
       g_u_q <= scale_u(g_dq_q, in_recip_shift);
@@ -140,7 +151,7 @@ module mrc_fit_sigma_pass
       g_uu_high_q <= (2 * U_W)'(g_u_q * g_u_q[U_W-1:10]);
     end
     if (gv_q[6]) begin
-      g_t_q <= T_W'(((g_uu_high_q << 10) + g_uu_low_q) >> 8);
+      g_t_q <= T_W'(((g_uu_high_q << 10) + g_uu_low_q + (2 * U_W)'(128)) >> 8);
     end
     if (gv_q[7]) begin
       g_tb_q <= $signed({1'b0, g_t_q}) - $signed(TB_W'(g_b_q[7]));

@@ -27,9 +27,11 @@ module mrc_fit_terms
   localparam int unsigned OCTAVE_W = 4;  // 1/Q = 2^(k - 10) * 2^(r/96)
   localparam int unsigned STEP_W96 = 7;
   localparam int unsigned EXP2_W = 17;
-  localparam int unsigned SV_W = VOD_W / 2 + 4;
-  localparam int unsigned SM_W = MAD_W / 2 + 4;
-  localparam int unsigned LAST_STAGE = 6;
+  localparam int unsigned SV_W = VOD_W / 2 + 5;  // rounded, up to 2^16
+  localparam int unsigned SM_W = MAD_W / 2 + 5;
+  localparam int unsigned SV_ROOT_W = VOD_W / 2 + 6;
+  localparam int unsigned SM_ROOT_W = MAD_W / 2 + 6;
+  localparam int unsigned LAST_STAGE = 8;
 
   typedef struct packed {
     logic [4:0] addr;
@@ -47,11 +49,13 @@ module mrc_fit_terms
   logic [STEP_W96-1:0] residue_q;
   logic [7:0] index_q;
   logic [EXP2_W-1:0] exp2_value;
-  logic [EXP2_W-1:0] exp2_q;
+  logic [EXP2_W-1:0] exp2_q[4:6];
   logic sv_valid;
-  logic [SV_W-1:0] sv;
+  logic [SV_ROOT_W-1:0] sv_root;
   logic sm_valid;
-  logic [SM_W-1:0] sm;
+  logic [SM_ROOT_W-1:0] sm_root;
+  logic [SM_ROOT_W-1:0] sm_root_q;
+  logic [SV_W-1:0] sv_q;
   logic [SM_W-1:0] sm_q;
   logic [SV_W+EXP2_W-1:0] a_product_q;
   logic [SM_W+EXP2_W-1:0] b_product_q;
@@ -110,7 +114,13 @@ module mrc_fit_terms
       index_q <= 8'((19'(residue_q) * 19'd2731) >> 10);
     end
     if (valid_q[3]) begin
-      exp2_q <= exp2_value;
+      exp2_q[4] <= exp2_value;
+    end
+    if (valid_q[4]) begin
+      exp2_q[5] <= exp2_q[4];
+    end
+    if (valid_q[5]) begin
+      exp2_q[6] <= exp2_q[5];
     end
   end
 
@@ -128,41 +138,47 @@ module mrc_fit_terms
   );
 
   // SQUARE ROOTS
+  // Each root is taken of four times the radicand and halved with its last
+  // bit added back, which rounds it to nearest.
   mrc_sqrt #(
-      .IN_W            (VOD_W + 8),
+      .IN_W            (VOD_W + 12),
       .DIGITS_PER_STAGE(2)
   ) u_vod_root (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (valid_q[0]),
-      .in_radicand({carry_q[0].vod, 8'd0}),
+      .in_radicand({2'b00, carry_q[0].vod, 10'd0}),
       .out_valid  (sv_valid),
-      .out_root   (sv)
+      .out_root   (sv_root)
   );
 
   mrc_sqrt #(
-      .IN_W            (MAD_W + 8),
+      .IN_W            (MAD_W + 12),
       .DIGITS_PER_STAGE(2)
   ) u_mad_root (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (valid_q[0]),
-      .in_radicand({carry_q[0].mad, 8'd0}),
+      .in_radicand({2'b00, carry_q[0].mad, 10'd0}),
       .out_valid  (sm_valid),
-      .out_root   (sm)
+      .out_root   (sm_root)
   );
 
   always_ff @(posedge clk) begin
     if (sm_valid) begin
-      sm_q <= sm;
+      sm_root_q <= sm_root;
+    end
+    if (valid_q[5]) begin
+      sv_q <= SV_W'(sv_root[SV_ROOT_W-1:1]) + SV_W'(sv_root[0]);
+      sm_q <= SM_W'(sm_root_q[SM_ROOT_W-1:1]) + SM_W'(sm_root_q[0]);
     end
   end
 
   // PRODUCTS AND SHIFT
   always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      a_product_q <= sv * exp2_q;
-      b_product_q <= sm_q * exp2_q;
+    if (valid_q[6]) begin
+      a_product_q <= sv_q * exp2_q[6];
+      b_product_q <= sm_q * exp2_q[6];
     end
   end
 
@@ -173,9 +189,9 @@ module mrc_fit_terms
   assign out_vod   = carry_q[LAST_STAGE].vod;
 
   always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      out_a <= FIT_A_W'(a_product_q >> (OCTAVE_W'(15) - octave_q[5]));
-      out_b <= FIT_B_W'(b_product_q >> (OCTAVE_W'(15) - octave_q[5]));
+    if (valid_q[LAST_STAGE-1]) begin
+      out_a <= FIT_A_W'(a_product_q >> (OCTAVE_W'(15) - octave_q[LAST_STAGE-1]));
+      out_b <= FIT_B_W'(b_product_q >> (OCTAVE_W'(15) - octave_q[LAST_STAGE-1]));
     end
   end
 

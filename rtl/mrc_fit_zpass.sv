@@ -1,4 +1,4 @@
-// Regressor pass of the fit: Z = isqrt(((g * A >> 12) + B) << 8) and its sums.
+// Regressor pass of the fit: Z, the rounded root of ((g * A >> 12) + B) << 8, and its sums.
 module mrc_fit_zpass
   import mrc_pkg::*;
 #(
@@ -31,10 +31,11 @@ module mrc_fit_zpass
 
   localparam int unsigned GA_W = SIGMA_W + FIT_A_W;
   localparam int unsigned W_W = 31;
-  localparam int unsigned RADICAND_W = 2 * Z_W;
+  localparam int unsigned RADICAND_W = 2 * Z_W + 4;  // four times W << 8
+  localparam int unsigned DOUBLE_ROOT_W = RADICAND_W / 2;
   localparam int unsigned ZZ_W = 2 * Z_W;
   localparam int unsigned ZS_W = Z_W + FIT_S_W;
-  localparam int unsigned ROOT_LATENCY = 5;
+  localparam int unsigned ROOT_LATENCY = 7;  // the root and its rounding
 
   logic [3:1] zv_q;
   logic [3:1] zl_q;
@@ -45,6 +46,8 @@ module mrc_fit_zpass
   logic [FIT_B_W-1:0] z2_b_q;
   logic [GA_W-1:0] ga_q;
   logic [W_W-1:0] w_q;
+  logic sqrt_valid;
+  logic [DOUBLE_ROOT_W-1:0] sqrt_root;
   logic root_valid;
   logic [Z_W-1:0] root;
   logic [ROOT_LATENCY-1:0] root_last_q;
@@ -76,9 +79,11 @@ module mrc_fit_zpass
       zp_valid_q   <= 1'b0;
       zq_valid_q   <= 1'b0;
       root_valid_q <= '0;
+      root_valid   <= 1'b0;
     end else begin
       zv_q         <= {zv_q[2:1], in_valid};
       root_valid_q <= {root_valid_q[ROOT_LATENCY-3:0], zv_q[3]};
+      root_valid   <= sqrt_valid;
       zp_valid_q   <= root_valid;
       zq_valid_q   <= zp_valid_q;
     end
@@ -113,10 +118,18 @@ module mrc_fit_zpass
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (zv_q[3]),
-      .in_radicand({1'b0, w_q, 8'd0}),
-      .out_valid  (root_valid),
-      .out_root   (root)
+      .in_radicand({3'b000, w_q, 10'd0}),
+      .out_valid  (sqrt_valid),
+      .out_root   (sqrt_root)
   );
+
+  // Half the root of 4x, with its last bit added back, is the root of x
+  // rounded to nearest.
+  always_ff @(posedge clk) begin
+    if (sqrt_valid) begin
+      root <= Z_W'(sqrt_root[DOUBLE_ROOT_W-1:1]) + Z_W'(sqrt_root[0]);
+    end
+  end
 
   for (genvar stage = 0; stage < ROOT_LATENCY; stage++) begin : g_root_delay
     logic stage_valid;

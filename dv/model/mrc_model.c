@@ -1175,6 +1175,25 @@ static int64_t scale_bounded(int64_t x, int k, int64_t bound) {
   return min64(x << k, bound);
 }
 
+// ROUNDING
+// The fit rounds its square roots, ratios and right shifts to nearest, ties up.
+static int64_t isqrt_round(uint64_t x) { return (int64_t)((isqrt64(x << 2) + 1) >> 1); }
+
+static int64_t scale_round(int64_t x, int k, int64_t bound) {
+  if (k >= 0) return scale_bounded(x, k, bound);
+  if (-k >= 63) return 0;
+  return min64((x + (1LL << (-k - 1))) >> -k, bound);
+}
+
+static ratio_value ratio_round(int64_t num, int64_t den) {
+  ratio_value r = step6_ratio(num, den);
+  if (num == 0) return r;
+  int64_t mn = norm16(num);
+  int64_t md = norm16(den);
+  r.q = min64((mn * 8192 + md) / (2 * md), 8191);
+  return r;
+}
+
 static const history_entry* history_at(const level_state* lv, int i, int n) {
   return &lv->history[(lv->history_next - n + i + 2 * HISTORY_DEPTH) % HISTORY_DEPTH];
 }
@@ -1183,8 +1202,8 @@ static int fit_entries(const level_state* lv, fit_entry entries[]) {
   int n = lv->history_count;
   for (int i = 0; i < n; i++) {
     const history_entry* h = history_at(lv, i, n);
-    int64_t sv = (int64_t)isqrt64((uint64_t)h->vod_avg << 8);
-    int64_t sm = (int64_t)isqrt64((uint64_t)h->mad_avg << 8);
+    int64_t sv = isqrt_round((uint64_t)h->vod_avg << 8);
+    int64_t sm = isqrt_round((uint64_t)h->mad_avg << 8);
     int64_t t = 64 - (int64_t)h->qp_avg;
     int64_t e = floor_div(t, 96);
     int64_t r = t - 96 * e;
@@ -1199,7 +1218,7 @@ static int fit_entries(const level_state* lv, fit_entry entries[]) {
 
 static int64_t fit_regressor(const fit_entry* entry, uint32_t sigma) {
   int64_t w = (((int64_t)sigma * entry->a) >> 12) + entry->b;
-  return (int64_t)isqrt64((uint64_t)w << 8);
+  return isqrt_round((uint64_t)w << 8);
 }
 
 static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, int64_t held,
@@ -1222,12 +1241,12 @@ static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, int
     out->xi2 = clamp64(held, 0, bound);
   } else {
     if (num <= 0) return FIT_NON_PHYSICAL;
-    out->xi1 = step6_ratio(num, det);
-    int64_t p = scale_bounded(out->xi1.q * sz, -out->xi1.s, FIT_BOUND);
-    int64_t x = floor_div(ss - p, n);
+    out->xi1 = ratio_round(num, det);
+    int64_t p = scale_round(out->xi1.q * sz, -out->xi1.s, FIT_BOUND);
+    int64_t x = floor_div(ss - p + n / 2, n);
     out->xi2 = clamp64(x, 0, bound);
     if (x == out->xi2) {
-      out->inverse = step6_ratio(det, num);
+      out->inverse = ratio_round(det, num);
       return FIT_OK;
     }
   }
@@ -1235,8 +1254,8 @@ static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, int
   // xi1 alone
   int64_t rest = ss - n * out->xi2;
   if (rest <= 0) return FIT_NON_PHYSICAL;
-  out->xi1 = step6_ratio(rest, sz);
-  out->inverse = step6_ratio(sz, rest);
+  out->xi1 = ratio_round(rest, sz);
+  out->inverse = ratio_round(sz, rest);
   return FIT_OK;
 }
 
@@ -1247,8 +1266,8 @@ static int fit_sigma_step(const fit_entry entries[], int n, const linear_fit* fi
     int64_t d = entries[i].s - first->xi2;
     int64_t magnitude = d < 0 ? -d : d;
     int64_t u = sign_of(d) *
-                scale_bounded(magnitude * first->inverse.q, -first->inverse.s, (1LL << 20) - 1);
-    int64_t t = (u * u) >> 8;
+                scale_round(magnitude * first->inverse.q, -first->inverse.s, (1LL << 20) - 1);
+    int64_t t = (u * u + 128) >> 8;
     sn += (t - entries[i].b) * entries[i].a;
     sd += entries[i].a * entries[i].a;
   }
@@ -1257,8 +1276,8 @@ static int fit_sigma_step(const fit_entry entries[], int n, const linear_fit* fi
     return FIT_OK;
   }
   if (sn <= 0) return FIT_NON_PHYSICAL;
-  ratio_value sigma = step6_ratio(sn, sd);
-  *g1 = (uint32_t)scale_bounded(sigma.q, 12 - sigma.s, 65535);
+  ratio_value sigma = ratio_round(sn, sd);
+  *g1 = (uint32_t)scale_round(sigma.q, 12 - sigma.s, 65535);
   return *g1 == 0 ? FIT_NON_PHYSICAL : FIT_OK;
 }
 

@@ -749,9 +749,9 @@ static void test_fit(void) {
 
   // QP 4, 10, 12.5 and 16 give A = 524288, 524288, 306575 and 524288 (the
   // third from e = -2, m = 149, E = 49052). Step 2 with sigma 1.0 has
-  // Z = 14188, 12952, 10482, 12952, SZ = 50574 and DET = 28991628, below
+  // Z = 14189, 12953, 10482, 12953, SZ = 50577 and DET = 29008923, below
   // SZ^2 >> 4, so the history is near-singular. xi2 stays at 0, X = 4300,
-  // ratio(4300, 50574) = (2786, 15) and log2_xi1 = 43870 - 61440 + 32768.
+  // rratio(4300, 50577) = (2786, 15) and log2_xi1 = 46870 - 61440 + 32768.
   // Sigma is kept. The MAD predictor has NP = 200448, DP = 41472 and
   // K = 10439, so (1680 + 10439) / 3 = 4039. The VOD prediction is -1064 and
   // clamps to 0.
@@ -762,12 +762,12 @@ static void test_fit(void) {
   fit_case("near-singular", fitted, 4, 4096, 0, 18198, 1, 4039, 0);
 
   // With fit_spread 15 and xi2_share 15 the same history is fitted in full.
-  // Step 2 gives xi2 = -811, which the bound lifts to 0, so xi1 comes from
-  // X = 4300 alone, and the sigma step with (rq, rs) = ratio(50574, 4300)
-  // gives g1 = 4583. Step 4 has SZ = 52766, xi2 = -806 lifted to 0 again,
-  // and ratio(4300, 52766) = (2670, 15).
+  // Step 2 gives x = -810, which the bound lifts to 0, so xi1 comes from
+  // X = 4300 alone, and the sigma step with (rq, rs) = rratio(50577, 4300)
+  // = (6022, 9) gives g1 = 4587. Step 4 has SZ = 52787, x = -750 lifted to 0
+  // again, and rratio(4300, 52787) = (2669, 15).
   model.regs.loop_ctrl = 0x0008FF04u;
-  fit_case("xi2 at zero", fitted, 4, 4583, 0, 17938, 1, 4039, 0);
+  fit_case("xi2 at zero", fitted, 4, 4587, 0, 17938, 1, 4039, 0);
   model.regs.loop_ctrl = 0x00084408u;
 
   // Identical Q and statistics give DET = 0, and the predictors DP = 0.
@@ -783,10 +783,10 @@ static void test_fit(void) {
   fit_case("non-physical", reversed, 2, 4096, 0, 0x7000, 0, 300, 2000);
 
   // VOD 0 in every entry gives A = 0 and SD = 0, so g1 = g0. B = 131072, 65536
-  // and 262144 give Z = 5792, 4096 and 8192, SZ = 18080, DET = 25413632 and
-  // NUM = 8672000, a relative spread above 25%. Step 4 has xi2 = -390, lifted
-  // to 0, so X = 5000, ratio(5000, 18080) = (4530, 14) and
-  // log2_xi1 = 49769 - 57344 + 32768. At g0 = 0 the sigma bound stores 1024.
+  // and 262144 give Z = 5793, 4096 and 8192, SZ = 18081, DET = 25412226 and
+  // NUM = 8671800, a relative spread above 25%. Step 4 has x = -390, lifted
+  // to 0, so X = 5000, rratio(5000, 18081) = (4531, 14) and
+  // log2_xi1 = 49745 - 57344 + 32768. At g0 = 0 the sigma bound stores 1024.
   static const uint32_t flat[3][4] = {{1600, 160, 256, 0}, {1000, 256, 256, 0}, {2400, 160, 1024, 0}};
   fit_case_from("sigma at its lower bound", 0, flat, 3, 1024, 0, 25169, 1, 1024, 0);
   fit_case_from("flat at sigma 1.0", 4096, flat, 3, 4096, 0, 25169, 1, 1024, 0);
@@ -794,18 +794,18 @@ static void test_fit(void) {
   // Bits of 100 * sqrt(NM / Q) + 8 at QP 20, 28, 36 and 44 with MAD 16 and
   // VOD 256 (NM = 20): the spread of Z is wide, xi2 = 128 lies within
   // [0, XMAX = 436], and the fit returns sigma 4095, xi2 8.0 and
-  // log2_xi1 = LOG2(6403) - 57344 + 32768, xi1 = 100.0.
+  // log2_xi1 = LOG2(6404) - 57344 + 32768, xi1 = 100.0.
   static const uint32_t wide[4][4] = {
       {2968, 320, 256, 4096}, {1917, 448, 256, 4096}, {1255, 576, 256, 4096}, {838, 704, 256, 4096}};
   fit_case_held("full fit", 4096, 0, wide, 4, 4095, 128, 27213, 1, ~0u, 0);
 
   // Bits of 20 * sqrt(NM / Q) + 60 at the same QPs: xi2 would be near 60 bits
   // of a mean of 80, and is bounded at XMAX = (4 * 1283) >> 4 = 320. Step 2
-  // refits xi1 through the mean, the sigma step gives 2004, and step 4 ends
-  // with X = 3853, ratio(3853, 12720) = (4962, 14).
+  // refits xi1 through the mean, the sigma step gives 2005, and step 4 ends
+  // with X = 3853, rratio(3853, 12725) = (4961, 14).
   static const uint32_t high[4][4] = {
       {1528, 320, 256, 4096}, {1318, 448, 256, 4096}, {1185, 576, 256, 4096}, {1102, 704, 256, 4096}};
-  fit_case_held("xi2 at its upper bound", 4096, 0, high, 4, 2004, 320, 25707, 1, ~0u, 0);
+  fit_case_held("xi2 at its upper bound", 4096, 0, high, 4, 2005, 320, 25707, 1, ~0u, 0);
 
   // QP 28, 32, 30 and 34 spread Z by about 13%: near-singular. The held xi2
   // is taken as it is (80), clamped to XMAX = 411 (from 2000) or to 0 (from
@@ -814,7 +814,7 @@ static void test_fit(void) {
       {1917, 448, 256, 4096}, {1548, 512, 256, 4096}, {1722, 480, 256, 4096}, {1393, 544, 256, 4096}};
   fit_case_held("held xi2", 4096, 80, narrow, 4, 4096, 80, 27388, 1, ~0u, 0);
   fit_case_held("held xi2 above its bound", 4096, 2000, narrow, 4, 4096, 411, 25986, 1, ~0u, 0);
-  fit_case_held("held xi2 below zero", 4096, -50, narrow, 4, 4096, 0, 27682, 1, ~0u, 0);
+  fit_case_held("held xi2 below zero", 4096, -50, narrow, 4, 4096, 0, 27695, 1, ~0u, 0);
 
   model.regs.loop_ctrl = 0x00084810u;
 

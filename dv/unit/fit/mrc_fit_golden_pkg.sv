@@ -50,12 +50,29 @@ package mrc_fit_golden_pkg;
     s = 12 + msb(den) - msb(num);
   endfunction
 
+  // ratio with the quotient rounded to nearest, at most 8191
+  function automatic void rratio(input longint num, input longint den, output longint q,
+                                 output longint s);
+    q = (norm16(num) * 8192 + norm16(den)) / (2 * norm16(den));
+    if (q > 8191) q = 8191;
+    s = 12 + msb(den) - msb(num);
+  endfunction
+
   // min(scale(x, k), limit) for x >= 0 and limit below 2^62
   function automatic longint scale_min(longint x, longint k, longint limit);
     if (k < 0) return (-k >= 63) ? 0 : ((x >> -k) < limit ? (x >> -k) : limit);
     if (x == 0) return 0;
     if (k >= 62 || msb(x) + k >= 62) return limit;
     return ((x << k) < limit) ? (x << k) : limit;
+  endfunction
+
+  // scale_min with a right shift rounded to nearest
+  function automatic longint rscale_min(longint x, longint k, longint limit);
+    longint rounded;
+    if (k >= 0) return scale_min(x, k, limit);
+    if (-k >= 63) return 0;
+    rounded = (x + (64'sd1 << (-k - 1))) >> -k;
+    return (rounded < limit) ? rounded : limit;
   endfunction
 
   function automatic longint isqrt(longint x);
@@ -72,6 +89,10 @@ package mrc_fit_golden_pkg;
       bit_value >>= 2;
     end
     return root;
+  endfunction
+
+  function automatic longint rsqrt(longint x);
+    return (isqrt(x << 2) + 1) >> 1;
   endfunction
 
   function automatic longint floor_div(longint x, longint d);
@@ -96,8 +117,8 @@ package mrc_fit_golden_pkg;
 
   // ENTRY TERMS
   function automatic void terms(input golden_entry_t entry, output longint a, output longint b);
-    longint sv = isqrt(entry.vod << 8);
-    longint sm = isqrt(entry.mad << 8);
+    longint sv = rsqrt(entry.vod << 8);
+    longint sm = rsqrt(entry.mad << 8);
     longint t = 64 - entry.qp;
     longint e = floor_div(t, 96);
     longint r = t - 96 * e;
@@ -130,7 +151,7 @@ package mrc_fit_golden_pkg;
       longint z;
       terms(entries[i], a, b);
       w = ((sigma * a) >> 12) + b;
-      z = isqrt(w << 8);
+      z = rsqrt(w << 8);
       sum_z += z;
       sum_s += entries[i].bits;
       sum_zz += z * z;
@@ -154,12 +175,12 @@ package mrc_fit_golden_pkg;
       longint p;
       longint x;
       if (num <= 0) return 1'b0;
-      ratio(num, det, qx, sx);
-      p   = scale_min(qx * sum_z, -sx, LIMIT_44);
-      x   = floor_div(sum_s - p, n);
+      rratio(num, det, qx, sx);
+      p   = rscale_min(qx * sum_z, -sx, LIMIT_44);
+      x   = floor_div(sum_s - p + n / 2, n);
       xi2 = clamp(x, 0, xi2_max);
       if (x == xi2) begin
-        ratio(det, num, rq, rs);
+        rratio(det, num, rq, rs);
         return 1'b1;
       end
     end
@@ -167,8 +188,8 @@ package mrc_fit_golden_pkg;
     // xi1 alone, through the mean of the entries
     rest = sum_s - n * xi2;
     if (rest <= 0) return 1'b0;
-    ratio(rest, sum_z, qx, sx);
-    ratio(sum_z, rest, rq, rs);
+    rratio(rest, sum_z, qx, sx);
+    rratio(sum_z, rest, rq, rs);
     return 1'b1;
   endfunction
 
@@ -213,7 +234,7 @@ package mrc_fit_golden_pkg;
     longint z;
     longint x;
     terms(newest, a, b);
-    z = isqrt((((result.sigma * a) >> 12) + b) << 8);
+    z = rsqrt((((result.sigma * a) >> 12) + b) << 8);
     x = newest.bits - result.xi2;
     result.offset_valid = (z > 0 && x > 0);
     result.offset = 0;
@@ -270,8 +291,8 @@ package mrc_fit_golden_pkg;
         longint t;
         terms(entries[i], a, b);
         d = entries[i].bits - xi2_first;
-        u = sgn(d) * scale_min((d < 0 ? -d : d) * rq, -rs, (64'sd1 << 20) - 1);
-        t = (u * u) >> 8;
+        u = sgn(d) * rscale_min((d < 0 ? -d : d) * rq, -rs, (64'sd1 << 20) - 1);
+        t = (u * u + 128) >> 8;
         sum_n += (t - b) * a;
         sum_d += a * a;
       end
@@ -282,8 +303,8 @@ package mrc_fit_golden_pkg;
       end else begin
         longint qs;
         longint ss;
-        ratio(sum_n, sum_d, qs, ss);
-        sigma_new = scale_min(qs, 12 - ss, 65535);
+        rratio(sum_n, sum_d, qs, ss);
+        sigma_new = rscale_min(qs, 12 - ss, 65535);
         if (sigma_new == 0) return result;
       end
     end
