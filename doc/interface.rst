@@ -626,7 +626,9 @@ These helpers are used beyond Block QP:
 * ``rscale(x, k)`` is ``scale(x, k)`` for k >= 0 and
   ``(x + 2^(-k - 1)) >> -k`` otherwise, a right shift rounded to nearest.
 
-Ties round up in all three.
+Ties round up in ``rratio`` and ``rscale`` (the root of an integer is never a
+tie). The mean x of the linear step rounds its ties to even instead, because they are common there (one value of SS - P in n when n
+is even), and rounding them up would raise xi2 on average.
 
 Entries
 ~~~~~~~
@@ -670,9 +672,10 @@ and the fields ``fit_spread`` (k) and ``xi2_share`` (m) of ``LOOP_CTRL``.
    ``xi2 = clamp(h, 0, XMAX)`` and fits xi1 alone (step 7).
 5. Otherwise the step is non-physical if ``NUM <= 0``, which is xi1 at or
    below zero. If not, ``(qx, sx) = rratio(NUM, DET)``,
-   ``P = min(rscale(qx * SZ, -sx), 2^44)``,
-   ``x = floor((SS - P + floor(n / 2)) / n)``, which is the mean rounded to
-   nearest, and ``xi2 = clamp(x, 0, XMAX)``.
+   ``P = min(rscale(qx * SZ, -sx), 2^44)``, x = (SS - P) / n rounded to
+   nearest with ties to even, and ``xi2 = clamp(x, 0, XMAX)``. That is
+   ``x = floor((SS - P + floor(n / 2)) / n)``, less 1 where n is even, n
+   divides ``SS - P + n / 2`` and that x is odd.
 6. If step 5 left x within [0, XMAX], the step ends with xi1 =
    ``qx * 2^(8 - sx)`` bits per block per unit of sqrt(NM/Q), and its
    reciprocal is ``(rq, rs) = rratio(DET, NUM)``. Otherwise it goes on to

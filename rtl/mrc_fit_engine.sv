@@ -337,6 +337,8 @@ module mrc_fit_engine
   logic [BOUND_PRODUCT_W-1:0] bound_product;
   logic [BOUND_W-1:0] xi2_bound_q;  // XMAX
   logic xi2_outside;
+  logic x_tie;  // a tie of x that rounded up to an odd value
+  logic [DIVIDEND_W-1:0] x_q;
   logic [REST_W-2:0] rest_product_q;  // n * xi2
   logic signed [REST_W-1:0] rest_q;
   logic divide_start;
@@ -539,9 +541,20 @@ module mrc_fit_engine
     end
   end
 
+  // x rounds its ties to even. A tie is a dividend that n divides, with n
+  // even, and only a nonnegative x is kept.
+  assign x_tie = !count_q[0] && quotient[0] &&
+                 (X_W'(quotient) * X_W'(count_q) == offset_adjusted_q);
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENG_LIN_DIVIDE && !divide_busy) begin
+      x_q <= quotient - DIVIDEND_W'(x_tie);
+    end
+  end
+
   // xi2 = clamp(x, 0, XMAX), or the held value clamped alike. An x outside
   // the bound sends the step on to fit xi1 alone.
-  assign xi2_outside = offset_negative_q || (quotient > DIVIDEND_W'(xi2_bound_q));
+  assign xi2_outside = offset_negative_q || (x_q > DIVIDEND_W'(xi2_bound_q));
 
   always_ff @(posedge clk) begin
     if (state_q == ENG_LIN_HOLD) begin
@@ -558,7 +571,7 @@ module mrc_fit_engine
       end else if (xi2_outside) begin
         xi2_q <= {1'b0, xi2_bound_q};
       end else begin
-        xi2_q <= XI2_W'(quotient);
+        xi2_q <= XI2_W'(x_q);
       end
     end
   end

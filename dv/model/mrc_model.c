@@ -1244,6 +1244,7 @@ static int fit_linear_step(const fit_entry entries[], int n, uint32_t sigma, int
     out->xi1 = ratio_round(num, det);
     int64_t p = scale_round(out->xi1.q * sz, -out->xi1.s, FIT_BOUND);
     int64_t x = floor_div(ss - p + n / 2, n);
+    if (n % 2 == 0 && x * n == ss - p + n / 2 && (x & 1)) x--;
     out->xi2 = clamp64(x, 0, bound);
     if (x == out->xi2) {
       out->inverse = ratio_round(det, num);

@@ -178,6 +178,7 @@ package mrc_fit_golden_pkg;
       rratio(num, det, qx, sx);
       p   = rscale_min(qx * sum_z, -sx, LIMIT_44);
       x   = floor_div(sum_s - p + n / 2, n);
+      if (n % 2 == 0 && x * n == sum_s - p + n / 2 && x[0]) x -= 1;  // ties to even
       xi2 = clamp(x, 0, xi2_max);
       if (x == xi2) begin
         rratio(det, num, rq, rs);
