@@ -841,6 +841,144 @@ module mrc_fit_tb;
     errors += recovery_failures;
   endtask
 
+  // STEADY TEST
+  // A noise-free history fitted over and over from the parameters that generated it, held to the
+  // limits of the specification (Model fit, Rounding).
+  localparam real STEADY_SIGMA_TOL = 0.04;  // absolute, after every fit
+  localparam real STEADY_XI1_TOL = 1.5;  // percent
+  localparam real STEADY_XI2_TOL = 0.25;  // bits per block
+  localparam real STEADY_MEAN_TOL = 0.004;  // mean sigma deviation over the histories at the end
+  localparam real STEADY_PROBE = 0.05;  // sigma offset of the convergence probe
+  localparam int STEADY_HISTORIES = 20;
+  localparam int STEADY_FITS = 200;
+  localparam int STEADY_MARKS = 5;
+
+  // The three steps converge on a history in real arithmetic when a fit from a sigma above the
+  // truth lowers it by more than a fit from as far below lowers that one.
+  function automatic bit converges(golden_entry_t entries[$], plant_t plant);
+    real_model_t above;
+    real_model_t below;
+    above = real_fit(entries, '{1'b0, plant.sigma + STEADY_PROBE, plant.xi1, plant.xi2, 1'b0, 1'b0},
+                     fit_spread, xi2_share);
+    below = real_fit(entries, '{1'b0, plant.sigma - STEADY_PROBE, plant.xi1, plant.xi2, 1'b0, 1'b0},
+                     fit_spread, xi2_share);
+    return above.fitted && below.fitted &&
+        (above.sigma - (plant.sigma + STEADY_PROBE) < below.sigma - (plant.sigma - STEADY_PROBE));
+  endfunction
+
+  task automatic run_steady_test();
+    localparam int MARK_FITS[STEADY_MARKS] = '{1, 50, 100, 150, 200};
+    logic half = 1'b0;
+    golden_entry_t entries[$];
+    golden_result_t got;
+    deviation_t stored_plant;
+    deviation_t real_plant;
+    deviation_t stored_real;
+    real mark_deviation[STEADY_MARKS] = '{default: 0.0};
+    int redrawn = 0;
+    int outside = 0;
+    int settled_worst = 0;
+    real mean_deviation;
+    clear(stored_plant);
+    clear(real_plant);
+    clear(stored_real);
+    $write("history  true sigma     xi1    xi2   worst sigma    xi1    xi2   last sigma  settled");
+    $display("  real-valued worst sigma    xi1    xi2");
+    for (int index = 0; index < STEADY_HISTORIES; index++) begin
+      plant_t plant;
+      longint sigma;
+      longint xi2;
+      longint log2_xi1;
+      longint fits = 0;
+      int settled = 0;
+      int mark = 0;
+      real_model_t real_model;
+      deviation_t history_stored;
+      deviation_t history_real;
+      forever begin
+        plant = random_plant();
+        model_history(entries, plant, RING, 0.0, 1'b0);
+        if (converges(entries, plant)) break;
+        redrawn++;
+      end
+      sigma = longint'($floor(plant.sigma * 4096.0 + 0.5));
+      xi2 = longint'($floor(plant.xi2 * 16.0 + 0.5));
+      log2_xi1 = longint'($floor(4096.0 * $ln(plant.xi1) / $ln(2.0) + 0.5));
+      real_model = '{1'b0, plant.sigma, plant.xi1, plant.xi2, 1'b0, 1'b0};
+      clear(history_stored);
+      clear(history_real);
+
+      for (int fit_index = 1; fit_index <= STEADY_FITS; fit_index++) begin
+        real_model_t model;
+        run_job(entries, sigma, xi2, log2_xi1, fits, half, 0, got);
+        half = !half;
+        if (!got.fitted) begin
+          recovery_failures++;
+          $error("steady history %0d: fit %0d was kept", index, fit_index);
+        end
+        if (got.sigma != sigma) settled = fit_index;
+        sigma = got.sigma;
+        xi2 = got.xi2;
+        log2_xi1 = got.log2_xi1;
+        fits = got.fits;
+        model = stored_model(got);
+        if (!compare(history_stored, model, plant_model(plant), STEADY_SIGMA_TOL, STEADY_XI1_TOL,
+                     STEADY_XI2_TOL)) begin
+          outside++;
+          if (outside <= 10) begin
+            $error("steady history %0d, fit %0d: sigma %f xi1 %f xi2 %f against %f %f %f", index,
+                   fit_index, model.sigma, model.xi1, model.xi2, plant.sigma, plant.xi1,
+                   plant.xi2);
+          end
+        end
+        real_model = real_fit(entries, real_model, fit_spread, xi2_share);
+        void'(compare(history_real, real_model, plant_model(plant), 1.0, 1.0, 1.0));
+        if (fit_index == STEADY_FITS) begin
+          stored_plant.fits++;
+          real_plant.fits++;
+          stored_real.fits++;
+          void'(compare(stored_plant, model, plant_model(plant), 1.0, 1.0, 1.0));
+          void'(compare(real_plant, real_model, plant_model(plant), 1.0, 1.0, 1.0));
+          void'(compare(stored_real, model, real_model, 1.0, 1.0, 1.0));
+        end
+        if (mark < STEADY_MARKS && fit_index == MARK_FITS[mark]) begin
+          mark_deviation[mark] += model.sigma - plant.sigma;
+          mark++;
+        end
+      end
+      if (settled > settled_worst) settled_worst = settled;
+      $write("  %4d   %8.4f %7.1f %6.2f   %8.4f %6.2f%% %6.3f   %+8.4f    %4d", index, plant.sigma,
+             plant.xi1, plant.xi2, history_stored.sigma.worst, history_stored.xi1.worst,
+             history_stored.xi2.worst, real'(sigma) / 4096.0 - plant.sigma, settled);
+      $display("   %16.4f %6.2f%% %6.3f", history_real.sigma.worst, history_real.xi1.worst,
+               history_real.xi2.worst);
+    end
+
+    show_header($sformatf("Last of %0d fits, noise-free, QP 20 to 45", STEADY_FITS));
+    show("stored, against the plant", stored_plant);
+    show("real-valued loop, plant", real_plant);
+    show("stored, against real-valued", stored_real);
+    $write("  mean sigma deviation after fit");
+    for (int mark = 0; mark < STEADY_MARKS; mark++) begin
+      $write("  %0d: %+.5f", MARK_FITS[mark], mark_deviation[mark] / real'(STEADY_HISTORIES));
+    end
+    $display("");
+    $display("  %0d histories redrawn for steps that do not converge, sigma last moved at fit %0d",
+             redrawn, settled_worst);
+    if (outside > 0) begin
+      recovery_failures++;
+      $error("%0d fits outside the limits", outside);
+    end
+    mean_deviation = mark_deviation[STEADY_MARKS-1] / real'(STEADY_HISTORIES);
+    if (mean_deviation > STEADY_MEAN_TOL || mean_deviation < -STEADY_MEAN_TOL) begin
+      recovery_failures++;
+      $error("mean sigma deviation %f after %0d fits, a drift", mean_deviation, STEADY_FITS);
+    end
+    repeat (4) @(negedge clk);
+    $display("mrc_fit_tb: %0d jobs, %0d recovery failures", jobs, recovery_failures);
+    errors += recovery_failures;
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -863,6 +1001,7 @@ module mrc_fit_tb;
     if (test == "fit") run_fit_test();
     else if (test == "recovery") run_recovery_test();
     else if (test == "recovery_loop") run_loop_test();
+    else if (test == "steady") run_steady_test();
     else begin
       errors++;
       $error("unknown test %s", test);
