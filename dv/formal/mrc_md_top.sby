@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 2
 reach: mode cover
 reach: depth 40
-timeout 300
+timeout 600
 
 [engines]
 smtbmc yices

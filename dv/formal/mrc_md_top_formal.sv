@@ -132,7 +132,6 @@ module mrc_md_top_formal
       end
     end
 
-    a_block_sequence :
     assume property (@(posedge clk) !(pipe_md_beat_valid[port] && pipe_md_beat[port].first) ||
         pipe_md_beat[port].header.block[COUNT_W-1:0] == accepted_q);
 
