@@ -282,7 +282,7 @@ module mrc_md_top_formal
         timer_q <= TIMER_W'(DECISION_LIMIT));
 
     // REACH
-    // The cover task shows that the proofs above are not vacuous.
+    // The cover task shows that the states behind the assertions are reached.
     if (port == 0) begin : g_cover
       c_held_close_decided :
       cover property (@(posedge clk) waiting_q && ready_q && held_q && watch_shown);
