@@ -149,6 +149,8 @@ module mrc_md_tb #(
   `include "md_tb_engine.svh"
   `include "md_tests_datapath.svh"
   `include "md_tests_control.svh"
+  `include "md_tests_coverage.svh"
+  `include "md_tb_coverage.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -175,7 +177,10 @@ module mrc_md_tb #(
       "reset_mid_block": fork md_test_reset_mid_block(); join
       "reset_apb_straddle": fork md_test_reset_apb_straddle(); join
       "md_regs_header": fork md_test_regs_header(); join
-      default: md_control_test(test_name, found);
+      default: begin
+        md_control_test(test_name, found);
+        if (!found) md_coverage_test(test_name, found);
+      end
     endcase
     if (!found) md_fail($sformatf("unknown test name %s", test_name));
     md_finish();
