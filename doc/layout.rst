@@ -16,6 +16,11 @@ setup or hold slack is negative at the slow (WC) or fast (BC) corner, and the
 equivalence proof passes. ``check_layout.py`` fails a unit whose report,
 figure or proof status is missing, or that holds a line it cannot parse.
 
+The mode-decision engine (``mrc_md_top``) is laid out by the same targets
+and settings, with its units synthesized from ``rtl/mrc_md.f``. Its units
+and results are given under Mode-decision engine below, and ``make pnr-md``
+runs them alone, followed by the check.
+
 Units
 -----
 
@@ -360,6 +365,122 @@ Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,
 constant x, or a read that can pass the end of an array), so their proofs
 let such an x take any value.
 
+Mode-decision engine
+--------------------
+
+The engine holds four ports, each with its own two lanes and cost unit, and
+one register file. We lay out one unit of each kind. The four ports differ
+only in ``PORT_INDEX``, which no logic reads (it is checked at elaboration),
+so one layout stands for every instance of its kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module and size
+     - what it holds
+   * - ``mrc_md_lane``
+     - ``mrc_md_lane``, full
+     - the forward transform, quantizer, rate estimate, inverse transform
+       and squared error of one lane
+   * - ``mrc_md_port``
+     - ``mrc_md_port``, full (4 ports, 64 streams)
+     - the beat port with its two ``mrc_fifo`` queues
+   * - ``mrc_md_cost``
+     - ``mrc_md_cost``, full
+     - the cost of every candidate and the best of each closed block
+   * - ``mrc_md_regs``
+     - ``mrc_md_regs``, 4 ports, 16 streams
+     - the APB registers, the stream configurations with the port lookups,
+       both rate-table banks, the error bits, drop counters and interrupt
+
+The register file is reduced. At the shipped 4 ports and 64 streams it
+synthesizes to 98,698 cells (``make synth UNIT=mrc_md_regs``). Its
+per-stream part ``mrc_md_regs_stream`` alone gives 85,297 cells (``make
+synth UNIT=mrc_md_regs_stream``), so laying the file out as its parts would
+still leave one part past 40,000 cells. It is laid out whole at 16 streams
+instead, which keeps the rate tables, the APB decode and all four lookup
+ports at full size and cuts only the number of streams. At 24 streams it
+gives 43,543 cells (``make synth UNIT=mrc_md_regs
+SYNTH_PARAMS=NUM_STREAMS=24``).
+
+The lane synthesizes to 39,984 cells (``make synth UNIT=mrc_md_lane``), just
+inside the limit, and is laid out at full size.
+
+The engine's units take ``config.mk`` with no setting of their own. Each
+routed without a violation and met timing at both corners on its first run.
+
+The table was measured by ``make -j4 pnr-md NUM_CORES=2`` (the engine's
+units of ``make pnr``) and printed by ``make pnr-check``. Slack is the worst
+of the routed layout in ps, and cells are counted after synthesis. Each die
+is square, and the table gives its side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - size
+     - cells
+     - die (um)
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - equivalence
+   * - ``mrc_md_lane``
+     - full
+     - 39,984
+     - 121.0
+     - 544.9
+     - 1220.1
+     - 58.4
+     - 34.6
+     - 0
+     - pass
+   * - ``mrc_md_port``
+     - full
+     - 9,972
+     - 64.7
+     - 837.7
+     - 944.6
+     - 27.2
+     - 17.6
+     - 0
+     - pass
+   * - ``mrc_md_cost``
+     - full
+     - 10,303
+     - 64.1
+     - 400.2
+     - 1529.8
+     - 50.7
+     - 24.4
+     - 0
+     - pass
+   * - ``mrc_md_regs``
+     - 4 ports, 16 streams
+     - 30,305
+     - 112.4
+     - 206.7
+     - 632.3
+     - 82.1
+     - 36.5
+     - 0
+     - pass
+
+Every unit routes every net and passes. For ``mrc_md_port``, ``mrc_md_cost``
+and ``mrc_md_regs`` the equivalence reference holds a constant x, so their
+proofs let it take any value, as for the units above.
+
+What is not laid out of the engine:
+
+* The reset synchronizer and wiring of ``mrc_md_top``.
+* Three of the four ports, seven of the eight lanes and three of the four
+  cost units, which are copies of the units laid out.
+* Paths between units, such as the rate tables that the register file drives
+  into all eight lanes. They are timed against the port delays of the SDC.
+
 Known limits
 ------------
 
@@ -372,6 +493,10 @@ Known limits
   synthesizes to far fewer (44,550 and 45,413 cells after routing in
   ``make pnr-check``). About 16,700 of the cells of ``mrc_fit`` are the hold
   buffers described under Settings.
+* ``mrc_md_lane`` holds more than 40,000 cells after routing (46,754
+  in ``make pnr-check``), though it synthesizes to 39,984.
+* ``mrc_md_regs`` is laid out at 16 of its 64 streams, so the storage and
+  lookup of the other 48 streams are signed off by no layout.
 * The ledger is laid out with 256 of its 384 pool entries, so its third
   macro and a third of its entries are signed off only by the run named
   under Settings, not by ``make pnr``.
