@@ -61,18 +61,21 @@ ROUTER := $(shell command -v laypnr)
 # TARGETS adds flow targets after finish, such as generate_abstract for a unit
 # that another layout holds as a block; one make call runs them all, because a
 # second call would redo every stage.
-layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's Makefile runs serially (-j1) even under make -jN, because it has no
+# rule for the SDC files that a stage writes beside its database, and a parallel
+# make asks for 2_1_floorplan.sdc before the floorplan has written it.
+layout_run = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) DESIGN_NICKNAME=$(or $(5),$(2)) \
   SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4)) OPENROAD_EXE=$(ROUTER) \
   NUM_CORES=$(NUM_CORES) finish $(6)
 
 # EQUIVALENCE
-# $(call equiv_run,UNIT,PARAMETERS,NETLIST,STAGES,DIR,BLACKBOXES) proves the
-# netlist equal to the RTL of rtl/mrc.f at those parameters, with the modules
-# BLACKBOXES compared at their pins.
+# $(call equiv_run,UNIT,PARAMETERS,NETLIST,STAGES,DIR,BLACKBOXES,FILE_LIST) proves
+# the netlist equal to the RTL of FILE_LIST (rtl/mrc.f if not given) at those
+# parameters, with the modules BLACKBOXES compared at their pins.
 EQUIV_WALL ?= 3600
 
-equiv_run = tools/equiv.sh $(1) $(3) $(4) $(5) $(RTL_LIST) $(EQUIV_WALL) \
+equiv_run = tools/equiv.sh $(1) $(3) $(4) $(5) $(or $(7),$(RTL_LIST)) $(EQUIV_WALL) \
   "$(SLOW_LIBS) $(MACRO_LIBS)" "$(2)" "$(6)"
 
 # GATE-LEVEL SIMULATION
