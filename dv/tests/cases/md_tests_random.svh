@@ -422,7 +422,9 @@ function automatic void random_next_on_port(int port);
   int draw;
   int kind;
   int cut;
+  int count;
   int stream;
+  bit open;
 
   // BLOCKS MEETING AN ENABLE OR DISABLE
   stream = -1;
@@ -450,6 +452,9 @@ function automatic void random_next_on_port(int port);
         b.frame = (random_frame[stream] + 1 + $urandom_range(3)) % 65536;
         b.qp = 52 + $urandom_range(11);
         random_count("bad header of a stream meeting its configuration write");
+      end else if ($urandom_range(4) == 0) begin
+        b.kind[$urandom_range(b.count - 1)] = MD_KIND_UNUSED;
+        random_count("malformed block meeting a configuration write");
       end else begin
         random_count("block meeting a configuration write");
       end
@@ -479,6 +484,23 @@ function automatic void random_next_on_port(int port);
   if (draw < 25) begin
     md_send_stray(port, 1 + $urandom_range(3), $urandom_range(1));
     random_count("stray beats");
+    return;
+  end
+
+  // BURSTS OF ONE-BEAT BLOCKS
+  // Blocks of one beat with last, or closed by the next block's first beat, back to back.
+  if (draw < 33) begin
+    count = 8 + $urandom_range(40);
+    open = 1'b0;
+    for (int k = 0; k < count; k++) begin
+      if (!random_make(port, $urandom_range(1) ? RANDOM_ONE_BEAT : RANDOM_HEADER, b)) break;
+      open = k < count - 1 && $urandom_range(2) == 0;
+      if (open) md_cut_block(b, 1);
+      else md_last_at(b, 0);
+      random_send(port, b);
+    end
+    if (open) md_send_stray(port, 1, 1'b1);
+    random_count("burst of one-beat blocks");
     return;
   end
 
@@ -628,9 +650,10 @@ task automatic random_op_enable();
                  $sformatf("enable of stream %0d", stream));
     end
   endcase
+  // The frame index is often kept, because enabling must clear the stream's own copy of it.
   random_on[stream] = 1'b1;
   random_port_of[stream] = port;
-  random_frame[stream] = $urandom_range(65535);
+  if ($urandom_range(1)) random_frame[stream] = $urandom_range(65535);
   random_locked[stream] = 1'b0;
   random_count("enable of an idle stream");
 endtask
@@ -754,6 +777,50 @@ task automatic random_op_read();
   random_count("register read");
 endtask
 
+// Address classes of the register map: 0 unlisted, 1 read-only, 2 writable.
+function automatic int random_address_class(int addr);
+  int offset;
+  addr = addr & 'hFFFC;
+  if (addr == MD_REG_ID || addr == MD_REG_BANK_STATUS) return 1;
+  if (addr >= MD_REG_ERR_STATUS_LO && addr <= MD_REG_ERR_ENABLE_HI) return 2;
+  if (addr >= MD_REG_DROP_COUNT && addr < MD_REG_DROP_COUNT + 4 * NUM_PORTS) return 2;
+  if (addr >= MD_STREAM_BASE && addr < MD_STREAM_BASE + MD_STREAM_STRIDE * NUM_STREAMS) begin
+    offset = addr % MD_STREAM_STRIDE;
+    if (offset <= MD_OFFSET_ROUNDING) return 2;
+    if (offset >= MD_OFFSET_ACTIVE && offset <= MD_OFFSET_ACTIVE + 16) return 1;
+    return 0;
+  end
+  if (addr >= MD_TABLE_BASE && addr < MD_TABLE_BASE + 'h200) begin
+    offset = addr % 'h80;
+    return offset == MD_OFFSET_CBF || (offset >= MD_OFFSET_LAST && offset <= MD_OFFSET_MAG + 12) ? 2 : 0;
+  end
+  return 0;
+endfunction
+
+// Writes to unlisted addresses are refused and change nothing, and those to read-only registers
+// are ignored without a refusal. Addresses are drawn near the listed ones, where a decoder that
+// drops an address bit would alias.
+task automatic random_op_unlisted_write();
+  int addr;
+  int class_of;
+  for (int tries = 0; tries < 20; tries++) begin
+    case ($urandom_range(4))
+      0: addr = $urandom_range('h7F);
+      1: addr = MD_STREAM_BASE + $urandom_range('hFFF);
+      2: addr = MD_TABLE_BASE + $urandom_range('h3FF);
+      3: addr = (1 << (12 + $urandom_range(3))) | $urandom_range('h3F);
+      default: addr = $urandom_range('hFFFF);
+    endcase
+    class_of = random_address_class(addr);
+    if (class_of != 2) break;
+  end
+  if (class_of == 2) return;
+  random_put(addr, $urandom, class_of == 0,
+             $sformatf("write to %s address 0x%04h", class_of == 0 ? "an unlisted" : "a read-only",
+                       addr));
+  random_count(class_of == 0 ? "write to an unlisted address" : "write to a read-only register");
+endtask
+
 // A table write to the bank of the enabled streams must be refused.
 task automatic random_op_table_in_use();
   bit any_on;
@@ -806,7 +873,6 @@ task automatic random_op_bank_move();
                    {what, ": disable of a stream with its commit pending"});
         random_put(random_ctrl_addr(s), random_ctrl_word(1'b1, random_port_of[s], 1'b0), 1'b0,
                    {what, ": enable again"});
-        random_frame[s] = $urandom_range(65535);
         random_locked[s] = 1'b0;
         random_count("stream cycled to free its bank");
       end
@@ -854,6 +920,7 @@ task automatic random_control_process();
     else if (draw < 670) random_op_enables();
     else if (draw < 700) random_op_table_in_use();
     else if (draw < 720) random_op_bank_move();
+    else if (draw < 780) random_op_unlisted_write();
     else random_op_read();
   end
   random_running--;
@@ -1073,7 +1140,8 @@ task automatic random_test_mix();
                        "bank moved by commit", "free bank loaded", "reset in the middle of traffic",
                        "last after beat 96", "block cut after beat 96", "enable in traffic",
                        "disable in traffic", "block sent while its stream's enable changes",
-                       "block meeting a configuration write",
+                       "block meeting a configuration write", "burst of one-beat blocks",
+                       "write to an unlisted address", "write to a read-only register",
                        "other port's block meeting a configuration write",
                        "DROP_COUNT saturated"});
   for (int status = 0; status <= MD_STATUS_BAD_LEVEL; status++) begin
