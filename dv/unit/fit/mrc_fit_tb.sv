@@ -866,6 +866,12 @@ module mrc_fit_tb;
         (above.sigma - (plant.sigma + STEADY_PROBE) < below.sigma - (plant.sigma - STEADY_PROBE));
   endfunction
 
+  function automatic string with_sign(real value, int places);
+    return $sformatf("%s%0s", (value < 0.0) ? "-" : "+",
+                     (places == 4) ? $sformatf("%.4f", magnitude(value)) :
+                                     $sformatf("%.5f", magnitude(value)));
+  endfunction
+
   task automatic run_steady_test();
     localparam int MARK_FITS[STEADY_MARKS] = '{1, 50, 100, 150, 200};
     logic half = 1'b0;
@@ -947,9 +953,9 @@ module mrc_fit_tb;
         end
       end
       if (settled > settled_worst) settled_worst = settled;
-      $write("  %4d   %8.4f %7.1f %6.2f   %8.4f %6.2f%% %6.3f   %+8.4f    %4d", index, plant.sigma,
+      $write("  %4d   %8.4f %7.1f %6.2f   %8.4f %6.2f%% %6.3f   %8s    %4d", index, plant.sigma,
              plant.xi1, plant.xi2, history_stored.sigma.worst, history_stored.xi1.worst,
-             history_stored.xi2.worst, real'(sigma) / 4096.0 - plant.sigma, settled);
+             history_stored.xi2.worst, with_sign(real'(sigma) / 4096.0 - plant.sigma, 4), settled);
       $display("   %16.4f %6.2f%% %6.3f", history_real.sigma.worst, history_real.xi1.worst,
                history_real.xi2.worst);
     end
@@ -960,7 +966,8 @@ module mrc_fit_tb;
     show("stored, against real-valued", stored_real);
     $write("  mean sigma deviation after fit");
     for (int mark = 0; mark < STEADY_MARKS; mark++) begin
-      $write("  %0d: %+.5f", MARK_FITS[mark], mark_deviation[mark] / real'(STEADY_HISTORIES));
+      $write("  %0d: %s", MARK_FITS[mark],
+             with_sign(mark_deviation[mark] / real'(STEADY_HISTORIES), 5));
     end
     $display("");
     $display("  %0d histories redrawn for steps that do not converge, sigma last moved at fit %0d",
