@@ -759,9 +759,9 @@ lost a few units of sigma's last place in every fit. The floors of Z, of U,
 of the mantissas of xi1, its reciprocal and sigma, and of g1 each lowered
 sigma, the floor of x raised it by less than they lowered it together, and
 the floors of sv and sm lowered it a little more. A fit takes back only a
-small part of an error in sigma, so successive fits added the bias up, and
-the closed loop's levels drifted toward the sigma floor. W, A and B keep their floors,
-because their errors are small against those of Z and U.
+small part of an error in sigma, so successive fits added the bias up. W, A
+and B keep their floors, because their errors are small against those of Z
+and U.
 
 Rounding leaves errors of either sign, and a fit can still move sigma by a
 few units of its last place. Successive fits carry such an error only until
