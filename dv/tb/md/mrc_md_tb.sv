@@ -151,6 +151,7 @@ module mrc_md_tb #(
   `include "md_tests_control.svh"
   `include "md_tests_coverage.svh"
   `include "md_tb_coverage.svh"
+  `include "md_tests_random.svh"
 
   // TEST SELECTION
   initial begin : main
@@ -180,6 +181,7 @@ module mrc_md_tb #(
       default: begin
         md_control_test(test_name, found);
         if (!found) md_coverage_test(test_name, found);
+        if (!found) md_random_test(test_name, found);
       end
     endcase
     if (!found) md_fail($sformatf("unknown test name %s", test_name));

@@ -250,6 +250,8 @@ longint random_error_clear[NUM_STREAMS];  // completion of the newest clear of e
 int random_focus_stream = -1;
 int random_focus_drops = -1;
 bit random_focus_errors;
+int random_hazard_stream = -1;  // blocks of one or two beats of this stream, back to back
+int random_hazard_first = -1;  // block index that opens the first run
 
 // The status the specification gives a header, from the state the generator set up.
 function automatic int random_header_status(int port, int stream, int count, int qp, int level);
@@ -436,6 +438,36 @@ function automatic void random_next_on_port(int port);
     random_send(port, b);
     random_count("block sent while its stream's enable changes");
     return;
+  end
+
+  // BLOCKS BACK TO BACK ON ONE STREAM
+  // A block accepted in the cycle after another of its stream must see that block's frame update
+  // and commit, which complete only at the end of that cycle.
+  stream = random_hazard_stream;
+  if (stream >= 0 && random_on[stream] && !random_unsure[stream] && !random_locked[stream]) begin
+    if (random_port_of[stream] == port) begin
+      count = 2 + $urandom_range(6);
+      open = 1'b0;
+      for (int k = 0; k < count; k++) begin
+        b = random_block(stream, (random_frame[stream] + $urandom_range(2)) % 65536,
+                         $urandom_range(51), $urandom_range(4), 1);
+        if (random_hazard_first < 0) random_hazard_first = b.block;
+        open = k < count - 1 && $urandom_range(3) == 0;
+        if (open) md_cut_block(b, 1);
+        else if ($urandom_range(4) != 0) md_last_at(b, 0);
+        random_send(port, b);
+      end
+      random_frame[stream] = (random_frame[stream] + $urandom_range(2)) % 65536;
+      random_count("run of short blocks of one stream");
+      return;
+    end else if ($urandom_range(2) == 0) begin
+      b = random_block(stream, (random_frame[stream] + $urandom_range(3)) % 65536,
+                       $urandom_range(51), $urandom_range(4), 1);
+      md_last_at(b, 0);
+      random_send(port, b);
+      random_count("other port's block in a run of one stream");
+      return;
+    end
   end
 
   // BLOCKS MEETING A REGISTER WRITE
@@ -903,6 +935,45 @@ task automatic random_op_bank_move();
   random_count("free bank loaded");
 endtask
 
+// Commits, shadow writes and reads of one stream go back to back while its port sends it short
+// blocks with few frame indices.
+task automatic random_op_hazard();
+  int stream;
+  int word;
+  int data;
+  int port;
+  stream = random_pick_stream(1'b1, -1);
+  if (stream < 0) return;
+  port = random_port_of[stream];
+  random_hazard_first = -1;
+  random_hazard_stream = stream;
+  for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+    if (random_hazard_first >= 0 && port_busy[port] && port_block[port].block == random_hazard_first)
+      break;
+    @(negedge clk);
+  end
+  md_wait_cycles($urandom_range(3));
+  for (int k = 0; k < 4 + $urandom_range(8); k++) begin
+    case ($urandom_range(3))
+      0, 1: random_put(random_ctrl_addr(stream), random_ctrl_word(1'b1, random_port_of[stream], 1'b1),
+                       1'b0, $sformatf("commit of stream %0d in a run of its blocks", stream));
+      2: begin
+        word = $urandom_range(4);
+        random_put(md_stream_reg(stream, MD_OFFSET_LAMBDA01 + 4 * word),
+                   random_cfg_word(random_any_cfg(random_bank), word), 1'b0,
+                   $sformatf("shadow of stream %0d in a run of its blocks", stream));
+      end
+      default: md_apb_read(md_stream_reg(stream, $urandom_range(1) ? MD_OFFSET_CTRL :
+                                                 MD_OFFSET_ACTIVE + 4 * $urandom_range(4)), data);
+    endcase
+  end
+  random_hazard_stream = -1;
+  md_wait_cycles(2 + $urandom_range(8));
+  md_apb_read(random_ctrl_addr(stream), data);
+  for (word = 0; word < 5; word++) md_apb_read(md_stream_reg(stream, MD_OFFSET_ACTIVE + 4 * word), data);
+  random_count("commits and shadow writes in a run of short blocks");
+endtask
+
 task automatic random_control_process();
   int draw;
   while (!random_stop) begin
@@ -921,6 +992,7 @@ task automatic random_control_process();
     else if (draw < 700) random_op_table_in_use();
     else if (draw < 720) random_op_bank_move();
     else if (draw < 780) random_op_unlisted_write();
+    else if (draw < 840) random_op_hazard();
     else random_op_read();
   end
   random_running--;
@@ -1044,6 +1116,7 @@ task automatic random_episode(input int episode, input int length, input bit end
   random_focus_stream = -1;
   random_focus_drops = -1;
   random_focus_errors = 1'b0;
+  random_hazard_stream = -1;
   random_stop = 1'b0;
   random_monitor_stop = 1'b0;
   random_running = NUM_PORTS + 1;
@@ -1142,6 +1215,7 @@ task automatic random_test_mix();
                        "disable in traffic", "block sent while its stream's enable changes",
                        "block meeting a configuration write", "burst of one-beat blocks",
                        "write to an unlisted address", "write to a read-only register",
+                       "run of short blocks of one stream",
                        "other port's block meeting a configuration write",
                        "DROP_COUNT saturated"});
   for (int status = 0; status <= MD_STATUS_BAD_LEVEL; status++) begin
