@@ -867,12 +867,13 @@ endtask
 // Every stream is moved to the other bank by commit. Once BANK_STATUS shows the old bank free,
 // it is loaded with new tables, which must all be accepted. Enabled streams that keep their
 // commit pending are disabled and enabled again, as firmware would do with a stream that stopped,
-// every 30 reads, and every 4 once the episode has stopped its traffic.
+// every 800 cycles, and every 100 once the episode has stopped its traffic.
 task automatic random_op_bank_move();
   int old_bank;
   int data;
   int ctrl;
-  int tries;
+  longint start;
+  longint cycled;
   md_cfg_t cfg;
   string what;
   old_bank = random_bank;
@@ -885,17 +886,20 @@ task automatic random_op_bank_move();
                1'b0, what);
   end
 
-  tries = 0;
+  // The bank is read and written every few cycles, so that the last cycles of the blocks' hold
+  // are sampled.
+  start = md_cycle();
+  cycled = start;
   forever begin
     md_apb_read(MD_REG_BANK_STATUS, data);
     if (!data[old_bank]) break;
-    tries++;
-    if (tries > 400) begin
-      md_fail($sformatf("%s: bank %0d still in use %0d reads after the commits", what, old_bank,
-                        tries));
+    if (md_cycle() - start > 12000) begin
+      md_fail($sformatf("%s: bank %0d still in use %0d cycles after the commits", what, old_bank,
+                        md_cycle() - start));
       return;
     end
-    if (tries % 30 == 0 || (random_stop && tries % 4 == 0)) begin
+    if (md_cycle() - cycled > (random_stop ? 100 : 800)) begin
+      cycled = md_cycle();
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (!random_on[s]) continue;
         md_apb_read(random_ctrl_addr(s), ctrl);
@@ -910,7 +914,7 @@ task automatic random_op_bank_move();
       end
     end
     // The model judges these, because only it knows when the blocks release the bank.
-    if ($urandom_range(3) == 0) begin
+    if ($urandom_range(1)) begin
       md_apb_t result;
       md_apb_access(1'b1, md_table_reg(old_bank, $urandom_range(1),
                                        random_set_offset($urandom_range(16))),
@@ -918,7 +922,7 @@ task automatic random_op_bank_move();
       random_count(result.slverr ? "table write refused while the bank drains" :
                                    "table write accepted while the bank drains");
     end
-    md_wait_cycles(8 + $urandom_range(24));
+    md_wait_cycles($urandom_range(3));
   end
   random_count("bank moved by commit");
 
