@@ -509,7 +509,8 @@ Steps
    block index at or above N is taken as N - 1. Any of these sets status
    CLAMPED and the ``STAT_CLAMPED`` error bit.
 2. Square roots. ``sm = isqrt(mad << 8)``, ``sv = isqrt(vod << 8)``, where
-   ``isqrt`` is the floor of the square root. Both are u10.6.
+   ``isqrt`` is the floor of the square root. Both are u10.6. The fit rounds
+   the same roots instead (Model fit, Rounding).
 3. Complexity and model numerator.
    ``C = ((sv + sm) * INV1P0[p0]) >> 15`` (u12.6) and
    ``NM = ((sigma * sv) >> 12) + sm`` (u15.6).
@@ -523,7 +524,7 @@ Steps
 
 6. Ratio. For 0 < num <= den, ``ratio(num, den)`` is a mantissa and a shift:
    ``mn = norm16(num)``, ``md = norm16(den)``,
-   ``q = floor(mn * 4096 / md)`` (13 bits, 2048 < q < 8192) and
+   ``q = floor(mn * 4096 / md)`` (13 bits, 2048 <= q < 8192) and
    ``s = 12 + msb(den) - msb(num)``, so the ratio is ``q / 2^s``. Here ``norm16(x)`` shifts x so that its
    highest set bit lands on bit 15, dropping the bits shifted out:
    ``x << (15 - msb(x))`` if ``msb(x) <= 15``, else ``x >> (msb(x) - 15)``.
@@ -638,8 +639,10 @@ level's ring, counting the entry just written, and numbers them i = 0 to
 n - 1 from the oldest. From each entry's ``bits_avg`` (S, u20.4), ``qp_avg``
 (qp), ``mad_avg`` and ``vod_avg`` it forms these terms:
 
-* ``sv = rsqrt(vod_avg << 8)`` and ``sm = rsqrt(mad_avg << 8)``, u10.6 as in
-  Block QP but rounded;
+* ``sv = rsqrt(vod_avg << 8)`` (u11.6) and ``sm = rsqrt(mad_avg << 8)``
+  (u10.6), the roots of Block QP rounded. A ``vod_avg`` of 16,776,961 or
+  more gives sv = 65536, one above the u10.6 range of Block QP, and sm is at
+  most 4096;
 * ``t = 64 - qp``, ``e = floor(t / 96)`` (-10 to 0), ``r = t - 96 * e``,
   ``m = floor(8 * r / 3)`` and ``E = EXP2_TAB[m]``, so that ``E * 2^(e - 15)``
   is 1/Q = 2^((4 - QP) / 6);
@@ -765,19 +768,75 @@ and U.
 
 Rounding leaves errors of either sign, and a fit can still move sigma by a
 few units of its last place. Successive fits carry such an error only until
-the rounding of g1 holds sigma still, so the model stays near the truth
-instead of drifting. We hold the fit to these limits: a noise-free history
-of 16 entries, fitted 200 times in succession from the parameters that
-generated it, keeps sigma within 0.04, xi1 within 1.5% and xi2 within 0.25
-bits per block of them after every fit, and over 20 such histories the mean
-error of sigma after the last fit is within 0.004. The limits of a single
-history allow for the walk along the sigma/xi1 valley that errors of one
-sign can start before g1 settles. The mean limit is the test for drift,
-which moves every history the same way. The limits hold on histories on
-which the three steps converge in real arithmetic, that is, where a
-real-valued fit from a sigma 0.05 above the truth lowers it by more than a
-fit from 0.05 below lowers that one. On the other histories sigma walks off
-in real arithmetic too.
+the rounding of g1 holds sigma still, so on the histories below the model
+stays near the truth instead of drifting.
+
+With g1 rounded, a g1 of 0 and so a non-physical sigma step needs SN/SD below
+2^-13, where the floor needed SN/SD below 2^-12. A fit with SN/SD between the
+two is now stored, with sigma clamped to 0.25, where the floor kept the
+level's model.
+
+Two floors that meet the fit's results are kept:
+
+* Block QP step 2 and step 4 of Preparing record take the floors of the
+  square roots of MAD and VOD, while the fit was given their rounded roots.
+  Each root can lie one unit of 1/64 below the rounded one, so NM can lie
+  below the numerator that the fitted model asks for, and the raw QP with
+  it. At sigma 1.0 and ``mad`` = ``vod`` = 2, which is 1/8 (sm = sv = 22
+  against 23), NM is 44 where the fit's basis gives 46, which lowers the raw
+  QP by 6 * log2(46/44) = 0.39. With sm and sv of 450 or more (MAD and VOD
+  of about 49) the gap is at most 0.02 QP. The same floors raise J in step 4
+  of Preparing record by at most half the log2 of that ratio.
+* LOG2 reads the 8 bits below the leading one of the rounded mantissa qx and
+  drops the rest, so the stored ``log2_xi1`` lies less than 23 units of its
+  s7.12 code (0.39% of xi1) below the log2 of the rounded xi1. This moves
+  the raw QP of step 8 of Block QP by less than 0.07. The fit never reads
+  ``log2_xi1`` back, so this does not build up over successive fits.
+
+The fit is held to limits on one named set of histories, those of the
+``steady`` test of the fit testbench (Unit testbenches, Steady fits), which
+runs with seeds 1, 2 and 3 and draws 20 histories of 16 entries for each:
+
+* The generating sigma, xi1 and xi2 of a history are drawn uniformly from
+  0.85 to 1.15, 100 to 160 and 3 to 9 bits per block.
+* Each entry draws a mean QP from 20 to 45, a mean MAD from 2 to 12 and a
+  mean VOD of MAD^2 times 1.0 to 1.6, uniformly, and stores the floor of
+  each in 1/16 (``qp_avg``, ``mad_avg``, ``vod_avg``).
+* S is the model's bits for the stored codes without noise, with
+  Q = 2^((``qp_avg`` / 16 - 4) / 6) and not the 1/Q of EXP2_TAB, and
+  ``bits_avg`` is the floor of 16 * S. These histories have a mean S of
+  about 50 to 160 bits per block.
+* ``fit_spread`` is 8 and ``xi2_share`` is 4.
+* A history is drawn again unless a real-valued fit of its stored entries,
+  with the same Q and the rules of steps 1 to 4, lowers a sigma 0.05 above
+  the truth by more than it lowers a sigma 0.05 below the truth.
+
+Each history is fitted 200 times in succession, the first fit from the
+generating parameters in their codes and each later one from the model that
+the previous fit stored. Every fit must be stored, and after every fit sigma
+must lie within 0.04, xi1 within 1.5% and xi2 within 0.25 bits per block of
+the generating parameters. The signed mean of the deviation of sigma over the
+20 histories after the last fit must lie within 0.004 of zero. The limits of
+a single history allow for the walk along the sigma/xi1 valley that errors of
+one sign can start before g1 settles. The mean limit is the test for drift,
+which moves every history the same way.
+
+Outside this set the fixed point of successive fits can lie further from the
+truth, and the limits are not claimed there. The design review (Fit rounding
+review) gives two histories of 16 entries at sigma 1.0, xi1 128 and xi2 6,
+with S taken from the 1/Q of EXP2_TAB. The reference model, run on
+them by hand, gives the review's figures, and neither history is in a test:
+
+* At about 21 bits per block (QP 48 to 50, MAD 1/8 to 1, VOD 1/2 to 8), the
+  1/16-bit step of S moves the fixed point itself. The history passes the
+  real-valued check above, but sigma leaves the 0.04 band at fit 8 and
+  settles at 0.877 by fit 50, with xi1 8.6% high and xi2 0.625 bits per
+  block low. The model's real-valued fit, iterated on the same stored
+  history from the truth, ends near 0.85 as well.
+* At about 258 bits per block (QP 10 to 12), the error of xi2 grows with S.
+  The first fit leaves xi2 0.3125 bits per block low, past the limit, while
+  sigma and xi1 stay within one unit of their codes. With S taken from the exact Q instead,
+  xi2 ends 0.125 high.
 
 MAD and VOD predictors
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -831,6 +890,10 @@ arithmetic holds them all.
      - below
      - value
      - below
+   * - sv
+     - 2^17
+     - sm
+     - 2^13
    * - A
      - 2^27
      - SZZ
@@ -859,6 +922,11 @@ arithmetic holds them all.
      - 2^20
      - SXX, SXY of VOD
      - 2^52
+
+The largest terms come from the largest ``vod_avg`` and ``mad_avg`` at a mean
+QP of 0, where sv = 65536 and sm = 4096 give A = 106,336,256 and
+B = 6,646,016. With g = 65535, W is then at most 1,708,000,151 and Z at most
+661,247.
 
 Budget allocation
 -----------------
@@ -998,8 +1066,9 @@ Preparing record r
 4. Sensitivity. From the level word of level l, as it is after the fit of
    the same job:
 
-   * ``sm = isqrt(mad_pred << 8)``, ``sv = isqrt(vod_pred << 8)`` and the
-     predicted numerator ``NP = ((sigma * sv) >> 12) + sm`` (u15.6);
+   * ``sm = isqrt(mad_pred << 8)``, ``sv = isqrt(vod_pred << 8)``, floored
+     as in Block QP (Model fit, Rounding), and the predicted numerator
+     ``NP = ((sigma * sv) >> 12) + sm`` (u15.6);
    * ``lq = ((qp_last - 64) * 10923) >> 8``, the log2 of the quantization
      step of the level's last frame in s.12, from its mean QP;
    * ``J = clamp((((lq - LOG2(max(NP, 1)) + 6 * 4096) >> 1) - log2_xi1) >> 4,
