@@ -408,8 +408,9 @@ the limits again equals the clamp to the step and then to the limits,
 whatever the two intervals. Only a QP from the model inversion writes its
 slot's ``qprev``, as ``qp_model`` tells ``mrc_alloc``.
 
-The job times with the limits in place, from the reports of the fit
-testbench (``make test-bench-fit``) and of the checkers in ``make test-top``:
+The job times with the limits in place and the fit rounded to nearest, from
+the reports of the fit testbench (``make test-bench-fit``) and of the checkers
+in ``make test-top``:
 
 .. list-table::
    :header-rows: 1
@@ -418,16 +419,16 @@ testbench (``make test-bench-fit``) and of the checkers in ``make test-top``:
      - cycles
      - test
    * - longest fit engine run, start to done
-     - 196
+     - 204
      - ``fit`` of ``make test-bench-fit``, seeds 1 and 2
    * - longest fit engine run, start to done
-     - 176
+     - 182
      - ``long_fit``
    * - ``mrc_alloc`` frame job, mean and longest
      - 129 and 164
      - ``full_load``
    * - last job of the frame end finished after it
-     - 18,770
+     - 18,774
      - ``refit_bound``
 
 Word 3 costs every ``mrc_alloc`` job one read and one write slot (8
