@@ -464,22 +464,22 @@ column gives the I frames first and then the levels from 0 up.
      - largest target spread per level
    * - 4
      - 9 of 10
-     - 0 (0.102)
+     - 0 (0.104)
      - 6, 11, 11, 15
-     - 1.00, 1.00, 2.31
+     - 1.00, 1.00, 2.24
    * - 8
      - 9 of 10
-     - 0 (0.130)
-     - 8, 10, 11, 16, 14
-     - 1.00, 1.00, 2.10, 2.13
+     - 0 (0.128)
+     - 8, 10, 11, 16, 15
+     - 1.00, 1.00, 2.10, 2.20
    * - 16
-     - 7 of 10
-     - 0 (0.156), 1 (0.080), 2 (0.096)
+     - 8 of 10
+     - 0 (0.157), 2 (0.095)
      - 3, 6, 11, 16, 16, 16
-     - 1.00, 1.00, 2.02, 2.60, 3.00
+     - 1.00, 1.00, 2.02, 2.59, 3.00
 
-In all, 25 of 30 intra periods (83.3%) are within 0.08, and the QP is within
-1 of the twin on 99.83% of 95,040 blocks (160 blocks further apart). The step
+In all, 26 of 30 intra periods (86.7%) are within 0.08, and the QP is within
+1 of the twin on 99.83% of 95,040 blocks (157 blocks further apart). The step
 and target bounds held on every checked record, so the only mismatch of the
 run is the G = 16 ratio, and ``accuracy`` is listed as a known issue. The
 frame lists of the missed periods show two causes.
@@ -487,23 +487,22 @@ frame lists of the missed periods show two causes.
 * Period 0 starts on records of the initial rule. At G = 16 frames 0 to 5
   run at frame QP 40 to 45 with the default sigma of 1.000 and xi2 of 0, and
   spend 53% of their targets (frame 0: 5,927 bits for a target of 19,584).
-  Once model records take over, the frame QP falls to 13 at level 0 (frame
+  Once model records take over, the frame QP falls to 14 at level 0 (frame
   16), 16 at level 1 (frame 17) and 20 to 41 at levels 2 to 4 (frames 6 to
-  31). Frames 0 to 5 give 24,683 of the period's 37,654 bits of absolute
-  error, and frames 10 to 31 alone have a ratio of 0.053. Period 0 is also
-  the only miss at G = 4 and G = 8, where frames 0 to 9 give 55% and 60% of
+  31). Frames 0 to 5 give 24,682 of the period's 37,907 bits of absolute
+  error, and frames 10 to 31 alone have a ratio of 0.055. Period 0 is also
+  the only miss at G = 4 and G = 8, where frames 0 to 9 give 54% and 61% of
   its error.
-* In periods 1 and 2 the records of levels 3 and 4 carry sigma at its floor of
-  0.25 (16 and 21 of their 24 records, the others up to 0.416 and 0.294), with
-  xi2 of 14.25 to 17.31 bits per block at level 3 and 11.75 to 14.50 at level
-  4, both outside the plant's ranges (Testbench), so these fits place more of
-  the bits in the constant term than the plant does. The level 2 records of
-  the same periods carry sigma of 1.133 to 1.558. The level 3 and 4 frames
-  miss their targets by more than 10% on 9 of 24 frames in period 1 (frame 55:
-  3,457 bits for 2,703, frame 36: 6,168 for 4,939) and on 10 of 24 in period 2
-  (frame 76: 3,809 for 5,002, frame 68: 5,349 for 6,657). They give 60% and
-  70% of the absolute error of the two periods, which end at 0.080, just above
-  the limit, and 0.096.
+* In period 2 the records of levels 3 and 4 carry sigma at its floor of 0.25
+  (21 of their 24 records, the other three 0.262 to 0.297), with xi2 of 14.00
+  to 17.25 bits per block at level 3 and 11.69 to 13.12 at level 4, both
+  outside the plant's range (Testbench), so these fits place more of the
+  bits in the constant term than the plant does. The level 2 records of the
+  period carry sigma of 1.363 to 1.571. The level 3 and 4 frames miss their
+  targets by more than 10% on 11 of 24 frames (frame 76: 3,964 bits for
+  5,007, frame 68: 5,349 for 6,643) and give 70% of the period's absolute
+  error. Period 1, which missed at 0.080 before the fit rounded to nearest,
+  now ends at 0.078.
 
 This drift of sigma away from the plant resembles the ``recovery_loop`` known
 issue of the fit testbench (Unit testbenches), in which successive fits move
@@ -827,11 +826,14 @@ specification says how the status can arise.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the current tree
-(``build/coverage/report/report.txt``). It passed. All 53 tests of the list
-reached their end, the 50 outside the known issues passed, the three known
-issues (``accuracy``, ``no_record`` and ``isolation_collide``) failed as
-listed, and every cover point was hit apart from the two excluded bins.
+The figures below are from ``make coverage`` on the RTL before the fit
+rounded to nearest (``build/coverage/report/report.txt``). The rounding added
+lines and branches to ``mrc_fit_terms``, ``mrc_fit_zpass``,
+``mrc_fit_sigma_pass``, ``mrc_fit_ratio`` and ``mrc_fit_engine``, and the
+figures have not been measured since. That run passed. All 53 tests of the
+list reached their end, the 50 outside the known issues passed, the three
+known issues (``accuracy``, ``no_record`` and ``isolation_collide``) failed
+as listed, and every cover point was hit apart from the two excluded bins.
 
 .. list-table::
    :header-rows: 1
