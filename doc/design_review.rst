@@ -547,3 +547,113 @@ the engine's interface specification. Tests named here are cases of
      - a skip kind whose levels are forced to zero, whose distortion is the
        sum of its squared residual and whose rate is its side bits alone
      - ``skip_vs_coded``
+
+Fit rounding review
+-------------------
+
+The fit's rounding to nearest (square roots, ratios, the mean x of the linear
+step and the right shifts of P, U, T and g1) was reviewed after its RTL,
+model and tests had been written. A reviewer with no part in the change read
+the requirements and the changed specification, and worked cases with a
+script of the text's integer formulas and a real-valued fit, without the
+RTL, the model or the tests. The two histories of the first rows have 16
+entries at sigma 1.0, xi1 128 and xi2 6, with S taken from the 1/Q of
+EXP2_TAB. The reference model, run on them by hand, gives the review's
+figures. The RTL was not changed, and neither were the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - the 200-fit limits failed on a history that the text's convergence
+       rule called convergent: at about 21 bits per block (QP 48 to 50) sigma
+       settles at 0.877 by fit 50 with xi1 8.6% high, because the 1/16-bit
+       step of S moves the fixed point, and a real-valued fit ends near 0.85
+       too
+     - medium
+     - text fixed: the rule is gone, the limits are stated for the named
+       histories of the ``steady`` test (parameters, QP, MAD and VOD ranges,
+       how S and Q are formed, seeds), and the history is given as an
+       example outside them (interface specification, Model fit, Rounding)
+     - ``steady`` of the fit testbench on its own histories. The review's
+       history is in no test, and was not added as a known issue because
+       the testbench was left as it was
+   * - the xi2 limit failed at the first fit at larger S: at about 258 bits
+       per block (QP 10 to 12) xi2 is 0.3125 low, and 13 of 310 random
+       histories at QP 0 to 51 missed it
+     - medium
+     - text fixed: the limit is claimed only for the ``steady`` histories,
+       whose mean S is about 50 to 160 bits per block, and this history is
+       an example outside them. The limit was not made relative to S
+     - ``steady``. The review's history is in no test
+   * - the mean-drift limit failed through scatter and missed drift with
+       freely chosen parameters
+     - medium
+     - text fixed: the 20 histories of each seed and their parameters are
+       named and the mean is signed. On them the floor arithmetic fails the
+       mean in all three seeds (-0.022, -0.013 and -0.011 after the last
+       fit), as the unit testbench note records
+     - ``steady``, seeds 1 to 3. The run on the floor version is not part
+       of ``make test``
+   * - sv reaches 65536 for a ``vod_avg`` of 16,776,961 or more, past the
+       stated u10.6
+     - medium
+     - text fixed: sv is u11.6 and at most 65536, and sv and sm are in Value
+       ranges with the largest A and B (106,336,256 and 6,646,016). The RTL
+       already holds sv in 17 bits and the model in 64, and A and B keep to
+       their 27 and 23 bits
+     - ``fit`` of the fit testbench, whose entries at ``vod_avg`` 0xFFFFFF,
+       ``mad_avg`` 0xFFFF and mean QP 0 check A and B against the golden
+       model. No case at 16,776,960 and 16,776,961, and no top-level frame
+       of such blocks
+   * - Block QP step 2 and Preparing record step 4 floor sv and sm while the
+       fit rounds them, so a block's NM can lie below the fitted basis
+     - low
+     - left in the RTL, and the text states the choice and its bound: at
+       sigma 1.0, 0.39 QP at ``mad`` = ``vod`` = 2 and at most 0.02 QP with
+       sm and sv of 450 or more
+     - ``accuracy`` (QP against the real-valued twin, with the floors in
+       place). No directed Block QP case at ``mad`` = ``vod`` = 2
+   * - LOG2 drops the bits of the rounded xi1 mantissa below its 8 table
+       bits, a one-sided error in ``log2_xi1``
+     - low
+     - left in the RTL, and the text states the floor and its bound: less
+       than 23 units of ``log2_xi1`` (0.39% of xi1) and less than 0.07 in
+       the raw QP, with no build-up because the fit never reads it back
+     - the fit testbench's check of ``log2_xi1`` on every job against the
+       golden model, which truncates as the text does. No directed case at
+       qx = 4095
+   * - outside the change: Block QP step 6 gave 2048 < q, but q = 2048
+       occurs (mn = 32768, md = 65535)
+     - low
+     - text fixed: 2048 <= q < 8192, which is what the divider computes
+     - the divider testbench (``make test-bench-div``), whose edge operands
+       include 32768 against 65535
+   * - with g1 rounded, a non-physical sigma step needs SN/SD below 2^-13
+       instead of 2^-12, and the text did not say so
+     - low
+     - text fixed in Rounding: a fit between the two is now stored with
+       sigma at 0.25
+     - none directed
+   * - whether the tested histories take S from the 1/Q of EXP2_TAB or from
+       the exact Q, and which parameters, QPs, statistics, block count and
+       rounding of S they use
+     - ambiguity
+     - the text gives the ``steady`` test's exact Q, its ranges, 16 entries
+       and the floor of 16 * S, on the fit unit alone
+     - ``steady``
+   * - which real-valued fit decides that a history converges, with or
+       without the clamps and the near-singular rule
+     - ambiguity
+     - the rule no longer bounds the limits. The text says that the test
+       redraws a history by a real-valued fit of its stored entries with the
+       exact Q and the rules of steps 1 to 4
+     - ``steady``
+   * - whether the mean error of sigma is signed or a mean of magnitudes
+     - ambiguity
+     - signed
+     - ``steady``
