@@ -365,6 +365,48 @@ Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,
 constant x, or a read that can pass the end of an array), so their proofs
 let such an x take any value.
 
+The rows of ``mrc_fit_terms``, ``mrc_fit_zpass``, ``mrc_fit_sigma_pass``,
+``mrc_fit_ratio`` and ``mrc_fit_engine``, and of ``mrc_fit``, which holds the
+terms and the engine, were measured on the RTL before the fit rounded to
+nearest, and these units have not been laid out since. The same holds for the
+cell counts of the engine and of ``mrc_fit`` given above and under Known
+limits, and for the design's cell count at the top of this note. The
+``mrc_fit_ratio`` row is at the unit's default ``ROUND`` of 0, the form that
+the predictors use, which the rounding left as it was. The engine's own
+ratio unit rounds (``ROUND`` = 1), and that form is laid out only inside
+``mrc_fit_engine``.
+
+Synthesis of the changed units on the current RTL gives these figures at the
+slow corner, before layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - setup slack (ps)
+     - make target
+   * - ``mrc_fit_terms``
+     - 5,888
+     - +172.5
+     - ``make synth UNIT=mrc_fit_terms``
+   * - ``mrc_fit_zpass``
+     - 7,278
+     - +76.6
+     - ``make synth UNIT=mrc_fit_zpass``
+   * - ``mrc_fit_sigma_pass``
+     - 8,356
+     - +171.8
+     - ``make synth UNIT=mrc_fit_sigma_pass``
+   * - ``mrc_fit_ratio``, ``ROUND`` = 1
+     - 2,784
+     - +234.6
+     - ``make synth UNIT=mrc_fit_ratio SYNTH_PARAMS=ROUND=1``
+   * - ``mrc_fit_engine`` with its predictors
+     - 54,056
+     - +159.6
+     - ``make synth UNIT=mrc_fit_engine``
+
 Mode-decision engine
 --------------------
 
