@@ -829,10 +829,11 @@ them by hand, gives the review's figures, and neither history is in a test:
 
 * At about 21 bits per block (QP 48 to 50, MAD 1/8 to 1, VOD 1/2 to 8), the
   1/16-bit step of S moves the fixed point itself. The history passes the
-  real-valued check above, but sigma leaves the 0.04 band at fit 8 and
-  settles at 0.877 by fit 50, with xi1 8.6% high and xi2 0.625 bits per
-  block low. The model's real-valued fit, iterated on the same stored
-  history from the truth, ends near 0.85 as well.
+  real-valued check above, but the first fit already leaves xi1 3.9% high
+  and xi2 0.625 bits per block low. Sigma leaves the 0.04 band at fit 8 and
+  settles at 0.877 by fit 50, with xi1 8.6% high. The model's real-valued
+  fit, iterated on the same stored history from the truth, ends near 0.85 as
+  well.
 * At about 258 bits per block (QP 10 to 12), the error of xi2 grows with S.
   The first fit leaves xi2 0.3125 bits per block low, past the limit, while
   sigma and xi1 stay within one unit of their codes. With S taken from the exact Q instead,
