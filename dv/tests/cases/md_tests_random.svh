@@ -835,6 +835,16 @@ endfunction
 task automatic random_op_unlisted_write();
   int addr;
   int class_of;
+  if ($urandom_range(2) == 0) begin
+    case ($urandom_range(2))
+      0: addr = MD_REG_ID;
+      1: addr = MD_REG_BANK_STATUS;
+      default: addr = md_stream_reg($urandom_range(NUM_STREAMS - 1), MD_OFFSET_ACTIVE + 4 * $urandom_range(4));
+    endcase
+    random_put(addr, $urandom, 1'b0, $sformatf("write to read-only 0x%04h", addr));
+    random_count("write to a read-only register");
+    return;
+  end
   for (int tries = 0; tries < 20; tries++) begin
     case ($urandom_range(4))
       0: addr = $urandom_range('h7F);
