@@ -36,6 +36,8 @@ module mrc_md_top_checker
     logic [MD_BLOCK_W-1:0] block;
   } echo_t;
 
+  logic [NUM_PORTS-1:0] decision_late;  // a decision missed the limit, per port
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic beat_accept;
     logic first_accept;
@@ -111,12 +113,34 @@ module mrc_md_top_checker
     // DECISION LATENCY
     // Blocks close and decide in order, so a block closed in cycle c has its
     // decision shown by c + 24 when the decisions shown or taken by then
-    // cover every block closed up to c.
-    a_decision_in_time :
-    assert property (@(posedge clk) disable iff (!armed)
-        closes != '0 && pipe_md_dec_ready[port] ##1 pipe_md_dec_ready[port] [* DECISION_LIMIT-1]
-        |=> $signed(COUNT_W'($past(closed_through, DECISION_LIMIT) - decided)) <= 0)
-    else $error("mrc_md_top_checker: port %0d decision later than %0d cycles", port, DECISION_LIMIT);
+    // cover every block closed up to c. The closes, the decision port's
+    // ready and the count of closed blocks are kept for 24 cycles in delay
+    // lines, and the flag is held at module level, because Verilator mixed
+    // up the generate-local terms of a property with $past and repetition
+    // across the instances of this loop.
+    logic [DECISION_LIMIT-1:0] close_history_q;  // bit i: a block closed i + 1 cycles ago
+    logic [DECISION_LIMIT-1:0] ready_history_q;
+    logic [COUNT_W-1:0] through_history_q[DECISION_LIMIT];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        close_history_q <= '0;
+        ready_history_q <= '0;
+      end else begin
+        close_history_q <= {close_history_q[DECISION_LIMIT-2:0], closes != '0};
+        ready_history_q <= {ready_history_q[DECISION_LIMIT-2:0], pipe_md_dec_ready[port]};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      through_history_q[0] <= closed_through;
+      for (int age = 1; age < DECISION_LIMIT; age++) begin
+        through_history_q[age] <= through_history_q[age-1];
+      end
+    end
+
+    assign decision_late[port] = close_history_q[DECISION_LIMIT-1] && (&ready_history_q) &&
+        ($signed(COUNT_W'(through_history_q[DECISION_LIMIT-1] - decided)) > 0);
 
     // BANK CLAIMS
     // With no block open after cycle c and no first beat in the next 16
@@ -166,6 +190,11 @@ module mrc_md_top_checker
     cover property (@(posedge clk) disable iff (!armed)
         closes == 2'd2 && pipe_md_dec_ready[port] ##1 pipe_md_dec_ready[port] [* DECISION_LIMIT-1]);
   end
+
+  a_decision_in_time :
+  assert property (@(posedge clk) disable iff (!armed) decision_late == '0)
+  else $error("mrc_md_top_checker: decision later than %0d cycles on ports %b", DECISION_LIMIT,
+              $sampled(decision_late));
 
 endmodule
 
