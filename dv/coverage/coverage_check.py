@@ -70,26 +70,48 @@ def read_points(path):
     return header, points
 
 
+# RTL FILES
+# --rtl names a folder, whose .sv files are all counted, or a file list of plain paths.
+def rtl_files(rtl):
+    if rtl.is_dir():
+        paths = sorted(rtl.glob("*.sv"))
+    else:
+        paths = []
+        for number, raw in enumerate(rtl.read_text().splitlines(), start=1):
+            line = raw.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith(("+", "-")) or not line.endswith((".sv", ".v")):
+                raise CheckError(f"{rtl}:{number}: expected the path of a source file: {raw}")
+            path = pathlib.Path(line)
+            if not path.exists():
+                raise CheckError(f"{rtl}:{number}: {path} does not exist")
+            paths.append(path)
+    if not paths:
+        raise CheckError(f"no RTL file in {rtl}")
+    return [path.as_posix() for path in paths]
+
+
 # UNITS
 # A module belongs to the unit whose instance tree reaches it, to "shared" when several
 # units reach it, and to "top" when none does.
-def unit_of_files(rtl_dir):
+def unit_of_files(paths, units):
     children = {}
     files = {}
-    for path in sorted(rtl_dir.glob("*.sv")):
-        text = re.sub(r"//.*", "", path.read_text())
+    for file_name in paths:
+        text = re.sub(r"//.*", "", pathlib.Path(file_name).read_text())
         names = MODULE_PATTERN.findall(text)
         for name in names:
-            files[name] = path.name
+            files[name] = file_name
             children[name] = set()
         for name in names:
             children[name] |= set(INSTANCE_PATTERN.findall(text)) - {name}
     for name in children:
         children[name] &= set(files)
     reach = {}
-    for unit in UNITS:
+    for unit in units:
         if unit not in files:
-            raise CheckError(f"unit {unit} not found in {rtl_dir}")
+            raise CheckError(f"unit {unit} is declared in none of the RTL files")
         stack = [unit]
         seen = set()
         while stack:
@@ -128,14 +150,33 @@ def read_exclusions(path):
         if not match:
             raise CheckError(f"{path}:{number}: expected 'FILE TYPE/KIND TEXT # reason'"
                              f" or 'cover BIN # reason': {raw}")
-        code.append({"file": match.group(1), "type": match.group(2), "kind": match.group(3),
-                     "text": match.group(4), "reason": match.group(5),
+        file_name, _, scope = match.group(1).partition(":")
+        code.append({"file": file_name, "scope": scope, "type": match.group(2),
+                     "kind": match.group(3), "text": match.group(4), "reason": match.group(5),
                      "where": f"{path}:{number}", "matched": 0})
     return code, cover
 
 
 # The text must name exactly one line of its file, so an exclusion follows its line when the
-# file changes and never lands on another.
+# file changes and never lands on another. FILE:SCOPE looks only inside the function, task or
+# module SCOPE of the file, for a line whose text recurs elsewhere in it.
+def scope_range(exclusion, lines):
+    if not exclusion["scope"]:
+        return 0, len(lines)
+    pattern = re.compile(r"^\s*(?:\w+\s+)*(function|task|module)\b.*\b"
+                         + re.escape(exclusion["scope"]) + r"\b")
+    starts = [(index, match.group(1)) for index, line in enumerate(lines)
+              for match in [pattern.match(line)] if match]
+    if len(starts) != 1:
+        raise CheckError(f"{exclusion['where']}: {exclusion['scope']} is declared {len(starts)}"
+                         f" times in {exclusion['file']}, not exactly once")
+    start, keyword = starts[0]
+    for index in range(start + 1, len(lines)):
+        if lines[index].strip().startswith("end" + keyword):
+            return start, index + 1
+    raise CheckError(f"{exclusion['where']}: no end{keyword} after {exclusion['scope']}")
+
+
 def locate_exclusion(exclusion, sources):
     lines = sources.get(exclusion["file"])
     if lines is None:
@@ -143,11 +184,13 @@ def locate_exclusion(exclusion, sources):
         if not path.exists():
             raise CheckError(f"{exclusion['where']}: {path} does not exist")
         lines = sources[exclusion["file"]] = path.read_text().splitlines()
-    numbers = [str(index + 1) for index, line in enumerate(lines)
-               if line.strip() == exclusion["text"]]
+    first, end = scope_range(exclusion, lines)
+    numbers = [str(index + 1) for index in range(first, end)
+               if lines[index].strip() == exclusion["text"]]
     if len(numbers) != 1:
+        place = f"{exclusion['scope']} in " if exclusion["scope"] else ""
         raise CheckError(f"{exclusion['where']}: '{exclusion['text']}' is on {len(numbers)} lines"
-                         f" of {exclusion['file']}, not on exactly one")
+                         f" of {place}{exclusion['file']}, not on exactly one")
     exclusion["line"] = numbers[0]
 
 
@@ -190,7 +233,10 @@ def main():
     parser.add_argument("--exclusions", required=True, type=pathlib.Path)
     parser.add_argument("--covergroups", required=True, type=pathlib.Path,
                         help="source file of the test plan's covergroups")
-    parser.add_argument("--rtl", required=True, type=pathlib.Path)
+    parser.add_argument("--rtl", required=True, type=pathlib.Path,
+                        help="folder of the RTL, or a file list of its sources")
+    parser.add_argument("--units", nargs="+", default=UNITS,
+                        help="modules whose instance trees are reported apart")
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--target", required=True, type=float)
     parser.add_argument("--tool", default="verilator_coverage")
@@ -221,8 +267,9 @@ def check(args):
     sources = {}
     for exclusion in code_exclusions:
         locate_exclusion(exclusion, sources)
-    units = unit_of_files(args.rtl)
-    rtl_prefix = args.rtl.as_posix().rstrip("/") + "/"
+    rtl_set = rtl_files(args.rtl)
+    units = unit_of_files(rtl_set, args.units)
+    rtl_folders = {str(pathlib.PurePosixPath(name).parent) + "/" for name in rtl_set}
 
     # SPLIT BY UNIT
     unit_points = {}
@@ -233,7 +280,7 @@ def check(args):
         if fields["t"] == "covergroup" and fields["f"] == args.covergroups.as_posix():
             bins[fields["h"]] = bins.get(fields["h"], 0) + count
             continue
-        if fields["t"] not in CODE_TYPES or not fields["f"].startswith(rtl_prefix):
+        if fields["t"] not in CODE_TYPES or not fields["f"].startswith(tuple(rtl_folders)):
             continue
         exclusion = excluded_by(fields, code_exclusions)
         if exclusion:
@@ -242,10 +289,11 @@ def check(args):
                 excluded_hit.append(f"{fields['f']}:{fields['l']} {fields['t']}/{fields.get('o')}"
                                     f" hit {count} times ({exclusion['where']})")
             continue
-        file_name = fields["f"][len(rtl_prefix):]
-        if file_name not in units:
+        if fields["f"] not in rtl_set:
+            raise CheckError(f"coverage point in {fields['f']}, which {args.rtl} does not hold")
+        if fields["f"] not in units:
             raise CheckError(f"coverage point in {fields['f']}, which declares no module")
-        unit_points.setdefault(units[file_name], []).append(line)
+        unit_points.setdefault(units[fields["f"]], []).append(line)
         unit_points.setdefault("total", []).append(line)
         if count == 0:
             lines = sources.setdefault(fields["f"], pathlib.Path(fields["f"]).read_text().splitlines())
@@ -260,11 +308,11 @@ def check(args):
             failures.append(f"{exclusion['where']}: the exclusion matches no coverage point")
     failures.extend(f"excluded point was hit: {text}" for text in excluded_hit)
     if "total" not in unit_points:
-        raise CheckError(f"no line or branch point under {rtl_prefix}")
+        raise CheckError(f"no line or branch point in the files of {args.rtl}")
 
     # FIGURES
     rows = []
-    for unit in UNITS + ["shared", "top", "total"]:
+    for unit in args.units + ["shared", "top", "total"]:
         if unit not in unit_points:
             continue
         path = args.out / f"{unit}.dat"
