@@ -66,7 +66,7 @@ include tools/tools.mk
 
 .PHONY: help lint lint-verilator lint-slang test test-model test-unit test-bench test-top test-md-top \
   test-verilator test-verilator-unit test-verilator-top coverage elab synth gates mutants formal \
-  formal-arb formal-ledger times clean
+  formal-arb formal-ledger formal-md times clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(RTL_LIST) and $(MD_RTL_LIST)"
@@ -74,7 +74,7 @@ help:
 	@echo "                     and the top-level tests of both engines in the simulator"
 	@echo "make test-verilator  the same tests built with Verilator"
 	@echo "make coverage        line and branch coverage of the RTL and the test plan's"
-	@echo "                     cover points over the top-level list, built with Verilator"
+	@echo "                     cover points over each engine's top-level list, built with Verilator"
 	@echo "make elab            synthesis lint of both tops: no latches, loops,"
 	@echo "                     undriven or multiply driven nets"
 	@echo "make synth           synthesis of $(TOP) and $(MD_TOP) at the ASAP7 slow corner"
@@ -82,11 +82,12 @@ help:
 	@echo "                     (SYNTH_PARAMS='NAME=VALUE ...' sets its parameters)"
 	@echo "make pnr             each unit synthesized, placed and routed at both corners,"
 	@echo "                     and its routed netlist proved equal to its RTL"
-	@echo "make gates           the netlist of make synth in the simulator: smoke and"
-	@echo "                     full_load, and a reset from an unknown state"
+	@echo "make pnr-md          the same for the units of $(MD_TOP) alone"
+	@echo "make gates           the netlists of make synth in the simulator: full_load of"
+	@echo "                     each engine, smoke of $(TOP), and a reset from an unknown state"
 	@echo "make mutants         every fault of dv/mutants/mutants.tsv on a copy of the RTL"
-	@echo "make formal          induction proofs of the arbiter and ledger at two ports and"
-	@echo "                     four streams (dv/formal/README.rst)"
+	@echo "make formal          induction proofs of the arbiter, the ledger and the mode-decision"
+	@echo "                     engine at two ports and four streams (dv/formal/README.rst)"
 	@echo "make times           record the CPU time of each test, mutant and proof run under"
 	@echo "                     $(BUILD_DIR)/ in dv/times.tsv, which sets the order they start in"
 	@echo "Logs and reports go to $(BUILD_DIR)/. JOBS=$(JOBS) tests run at once, or under make -j"
@@ -199,8 +200,19 @@ COVERAGE_TARGET := 90
 COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user -O2 \
   --timescale 1ns/1ps -Wno-fatal --output-groups 16
 COVERAGE_CXX := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+# The mode-decision engine is built, run and checked the same way by coverage-md, in a folder of
+# its own so that it runs beside the rate-control build under make -j, with its own list,
+# exclusions and cover points, and its figures are checked apart. Its +random_start test runs
+# from zeros here, because a random state before reset runs arms of the inverse transform that
+# no input reaches, and they would count as hit.
+COVERAGE_MD_DIR := $(BUILD_DIR)/coverage-md
+COVERAGE_MD_UNITS := mrc_md_port mrc_md_lane mrc_md_cost mrc_md_regs
 
-coverage: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
+.PHONY: coverage-rc coverage-md
+
+coverage: coverage-rc coverage-md
+
+coverage-rc: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	rm -rf $(COVERAGE_DIR)
 	mkdir -p $(COVERAGE_DIR)/model $(COVERAGE_DIR)/data
 	for source in $(model_sources); do \
@@ -220,6 +232,31 @@ coverage: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
 	  python3 dv/coverage/coverage_check.py --list $(TEST_LIST) --data-dir $(COVERAGE_DIR)/data \
 	    --exclusions dv/coverage/exclusions --covergroups dv/tb/tb_coverage.svh --rtl rtl \
 	    --out $(COVERAGE_DIR)/report --target $(COVERAGE_TARGET); \
+	  check=$$?; \
+	  exit $$(( tests || check ))
+
+coverage-md: $(MD_TB_LIST) $(MD_MODEL_LIST) $(MD_TEST_LIST)
+	rm -rf $(COVERAGE_MD_DIR)
+	mkdir -p $(COVERAGE_MD_DIR)/model $(COVERAGE_MD_DIR)/data
+	for source in $(md_model_sources); do \
+	  gcc $(MODEL_CFLAGS) -c $$source -o $(COVERAGE_MD_DIR)/model/$$(basename $$source).o || exit 1; \
+	done
+	$(RUN_TESTS) --suite md-coverage --list $(MD_TEST_LIST) --known-issues $(MD_KNOWN_ISSUES) \
+	  --logs $(COVERAGE_MD_DIR)/logs --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --plusarg-option "+random_start=" \
+	  --build "verilator $(COVERAGE_FLAGS) dv/coverage/rtl_only.vlt -f $(MD_TB_LIST) \
+	    $(abspath $(COVERAGE_MD_DIR))/model/*.o --top-module $(MD_TB_TOP) \
+	    -Mdir $(COVERAGE_MD_DIR)/obj -o V$(MD_TB_TOP) && make -C $(COVERAGE_MD_DIR)/obj \
+	    -f V$(MD_TB_TOP).mk $(COVERAGE_CXX) $(if $(shared_slots),,-j$(JOBS))" \
+	  --run "$(COVERAGE_MD_DIR)/obj/V$(MD_TB_TOP) +verilator+seed+{seed} \
+	    +verilator+error+limit+1000 \
+	    +verilator+coverage+file+$(COVERAGE_MD_DIR)/data/{test}.{seed}.dat +seed={seed} \
+	    +test={test} {plusargs}"; \
+	  tests=$$?; \
+	  python3 dv/coverage/coverage_check.py --list $(MD_TEST_LIST) \
+	    --data-dir $(COVERAGE_MD_DIR)/data --exclusions dv/coverage/md_exclusions \
+	    --covergroups dv/tb/md/md_tb_coverage.svh --rtl $(MD_RTL_LIST) \
+	    --units $(COVERAGE_MD_UNITS) --out $(COVERAGE_MD_DIR)/report --target $(COVERAGE_TARGET); \
 	  check=$$?; \
 	  exit $$(( tests || check ))
 
@@ -245,10 +282,11 @@ synth-%:
 
 # LAYOUT
 # The design is past the size of one layout, so each unit is laid out alone from
-# syn/config.mk and syn/constraints.sdc, two of them at a reduced size, and
+# syn/config.mk and syn/constraints.sdc, three of them at a reduced size, and
 # mrc_fit and its engine hold laid-out units as blocks. Every unit is
 # synthesized, laid out and proved equal to its RTL, and syn/check_layout.py
-# then reads the reports of all of them (doc/layout.rst).
+# then reads the reports of all of them (doc/layout.rst). The units of the
+# mode-decision engine are read from its own file list (synth_list).
 # PNR_TOP_<unit> names the module of a unit that is not named after it.
 # PNR_BLACKBOXES_<unit> are modules that the unit holds as blocks, and
 # PNR_BLOCKS_<unit> gives the unit laid out for each of their instances
@@ -258,12 +296,16 @@ PNR_CONFIG := syn/config.mk
 PNR_UNITS := mrc_blk mrc_ctx mrc_ledger mrc_regs mrc_arb mrc_alloc mrc_fit_queue \
   mrc_fit_average mrc_fit_terms mrc_fit_buffer mrc_fit_zpass mrc_fit_sigma_pass mrc_fit_predict \
   mrc_fit_predict_mad mrc_fit_ratio mrc_fit_log mrc_fit_divide mrc_fit_engine mrc_fit
+PNR_MD_UNITS := mrc_md_lane mrc_md_port mrc_md_cost mrc_md_regs
+PNR_UNITS += $(PNR_MD_UNITS)
+PNR_CHECK_UNITS ?= $(PNR_UNITS)
 PNR_PARAMS_mrc_arb := NUM_STREAMS=16
 PNR_PARAMS_mrc_ledger := NUM_PORTS=1 NUM_STREAMS=4 LEDGER_DEPTH=256
 PNR_TOP_mrc_fit_predict_mad := mrc_fit_predict
 PNR_PARAMS_mrc_fit_predict_mad := X_W=16
 PNR_TOP_mrc_fit_divide := mrc_div_iter
 PNR_PARAMS_mrc_fit_divide := DIVIDEND_W=30 DIVISOR_W=5
+PNR_PARAMS_mrc_md_regs := NUM_STREAMS=16
 PNR_BLACKBOXES_mrc_fit_engine := mrc_fit_predict
 PNR_BLOCKS_mrc_fit_engine := u_mad_predict=mrc_fit_predict_mad u_vod_predict=mrc_fit_predict
 PNR_BLACKBOXES_mrc_fit := mrc_fit_engine
@@ -274,18 +316,25 @@ PNR_FLOW_TARGETS_mrc_fit_engine := generate_abstract
 NUM_CORES ?= 4
 pnr_targets := $(addprefix pnr-,$(PNR_UNITS))
 pnr_unit_top = $(or $(PNR_TOP_$*),$*)
+pnr_unit_list = $(call synth_list,$(pnr_unit_top))
 pnr_unit_netlist = $(PNR_DIR)/$*/synth/$(pnr_unit_top).v
 pnr_routed_netlist = $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 pnr_block_unit = $(word 2,$(subst =, ,$(1)))
 pnr_block_view = $(word 1,$(subst =, ,$(1)))=$(call pnr_results,$(call pnr_block_unit,$(1)))
 
-.PHONY: pnr $(pnr_targets) pnr-check
+.PHONY: pnr pnr-md $(pnr_targets) pnr-check
 
 pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory -k $(pnr_targets) || status=$$?; \
 	$(MAKE) --no-print-directory pnr-check || status=$$?; \
+	exit $$status
+
+pnr-md:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_MD_UNITS)) || status=$$?; \
+	$(MAKE) --no-print-directory pnr-check PNR_CHECK_UNITS='$(PNR_MD_UNITS)' || status=$$?; \
 	exit $$status
 
 $(foreach unit,$(PNR_UNITS),$(eval pnr-$(unit): \
@@ -295,7 +344,7 @@ $(pnr_targets): pnr-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*/synth
 	date +%s > $(PNR_DIR)/$*/start.time
-	$(call synth_run,$(RTL_LIST),$(pnr_unit_top),$(PNR_DIR)/$*/synth) \
+	$(call synth_run,$(pnr_unit_list),$(pnr_unit_top),$(PNR_DIR)/$*/synth) \
 	  stages=$(PNR_DIR)/$*/synth/stages slack_fails=0 \
 	  $(foreach parameter,$(PNR_PARAMS_$*),'parameter=$(parameter)') \
 	  $(foreach box,$(PNR_BLACKBOXES_$*),'blackbox=$(box)') > $(PNR_DIR)/$*/synth/synth.log 2>&1
@@ -305,25 +354,28 @@ $(pnr_targets): pnr-%:
 	$(call layout_run,$(PNR_CONFIG),$(pnr_unit_top),$(pnr_unit_netlist),$(PNR_DIR)/$*/flow,$*,\
 	  $(PNR_FLOW_TARGETS_$*)) > $(PNR_DIR)/$*/flow.log 2>&1
 	$(call equiv_run,$(pnr_unit_top),$(PNR_PARAMS_$*),$(pnr_routed_netlist),\
-	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv,$(PNR_BLACKBOXES_$*)) \
+	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv,$(PNR_BLACKBOXES_$*),$(pnr_unit_list)) \
 	  > $(PNR_DIR)/$*/equiv.log 2>&1; \
 	  status=$$?; echo $$status > $(PNR_DIR)/$*/equiv.status; \
 	  date +%s > $(PNR_DIR)/$*/end.time; exit $$status
 
 pnr-check:
-	python3 syn/check_layout.py --flow-dir $(PNR_DIR) $(PNR_UNITS)
+	python3 syn/check_layout.py --flow-dir $(PNR_DIR) $(PNR_CHECK_UNITS)
 
 # GATE-LEVEL SIMULATION
 # The netlist of make synth runs the smoke and full-load tests against the model,
 # and a small testbench resets it from an unknown state. Unit checkers bind to RTL modules
 # that a flat netlist lacks, so only the checker on the ports of mrc_top runs.
+# The mode-decision engine's netlist runs full_load against its model, with none of its
+# checkers, and a testbench of its own resets it from an unknown state.
 GATE_DIR := $(BUILD_DIR)/gates
 GATE_NETLIST := $(BUILD_DIR)/synth/$(TOP)/$(TOP).v
+MD_GATE_NETLIST := $(BUILD_DIR)/synth/$(MD_TOP)/$(MD_TOP).v
 GATE_TIMEOUT ?= 7200
 
-.PHONY: gates gates-reset gates-test
+.PHONY: gates gates-reset gates-test gates-md-reset gates-md-test
 
-gates: gates-reset gates-test
+gates: gates-reset gates-test gates-md-reset gates-md-test
 
 $(GATE_NETLIST): $(shell cat $(RTL_LIST)) $(SDC)
 	$(MAKE) --no-print-directory synth UNIT=$(TOP)
@@ -337,6 +389,19 @@ gates-test: $(GATE_NETLIST) $(MODEL_LIST)
 	$(RUN_TESTS) --suite gates-test --list dv/gates/list --logs $(GATE_DIR)/test \
 	  --timeout $(GATE_TIMEOUT) --build "$(call sim_dpi,$(TB_TOP),$(model_sources))" \
 	  --run "$(call sim_gates,dv/gates/gates.f,$(TB_TOP),$(GATE_NETLIST),$(model_sources))"
+
+$(MD_GATE_NETLIST): $(shell cat $(MD_RTL_LIST)) $(SDC)
+	$(MAKE) --no-print-directory synth UNIT=$(MD_TOP)
+
+gates-md-reset: $(MD_GATE_NETLIST)
+	$(RUN_TESTS) --suite gates-md-reset --list dv/gates/md_reset_list --logs $(GATE_DIR)/md-reset \
+	  --timeout $(GATE_TIMEOUT) \
+	  --run "$(call sim_gates,dv/gates/md_reset_x.f,mrc_md_reset_x_tb,$(MD_GATE_NETLIST))"
+
+gates-md-test: $(MD_GATE_NETLIST) $(MD_MODEL_LIST)
+	$(RUN_TESTS) --suite gates-md-test --list dv/gates/md_list --logs $(GATE_DIR)/md-test \
+	  --timeout $(GATE_TIMEOUT) --build "$(call sim_dpi,$(MD_TB_TOP),$(md_model_sources))" \
+	  --run "$(call sim_gates,dv/gates/md_gates.f,$(MD_TB_TOP),$(MD_GATE_NETLIST),$(md_model_sources))"
 
 # MUTATION
 # Each row of the table is applied to its own copy under build/mutants/.
@@ -362,7 +427,8 @@ mutants: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST) $(MD_TB_LIST) $(MD_MODEL_LIST) $(
 FORMAL_DIR := $(abspath $(BUILD_DIR)/formal)
 FORMAL_JOBS ?= 2
 FORMAL_TASKS := mrc_arb.prove mrc_ledger.entries mrc_ledger.entries_small mrc_ledger.slots \
-  mrc_ledger.members mrc_ledger.owed mrc_ledger.owed_alloc mrc_ledger.balance_state mrc_ledger.balance
+  mrc_ledger.members mrc_ledger.owed mrc_ledger.owed_alloc mrc_ledger.balance_state mrc_ledger.balance \
+  mrc_md_cost.latency mrc_md_top.prove mrc_md_top.reach
 formal_targets := $(addprefix formal-,$(FORMAL_TASKS))
 # abc can hang when TERM is unset and TMPDIR is long, as on a CI machine.
 formal_run = cd dv/formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$(1)_$(2) $(1).sby $(2)
@@ -379,6 +445,8 @@ formal:
 formal-arb: $(filter formal-mrc_arb.%,$(formal_targets))
 
 formal-ledger: $(filter formal-mrc_ledger.%,$(formal_targets))
+
+formal-md: $(filter formal-mrc_md_%,$(formal_targets))
 
 $(formal_targets): formal-%:
 	rm -rf $(FORMAL_DIR)/$(subst .,_,$*)
