@@ -1,16 +1,142 @@
 Minnow-MD verification
 ======================
 
+We verify ``mrc_md_top`` at its ports against the bit-exact C reference model
+(``dv/model/mrc_md_model.c``), which the testbench calls through DPI-C. The
+model, the testbench and the tests were written from the Minnow-MD interface
+specification alone, by engineers who did not read the RTL. Where the text
+left a choice open, the model's reading is listed below, and the RTL follows
+the same reading.
+
+Testbench
+---------
+
+The testbench (``dv/tb/md``) is module-based SystemVerilog with tasks. One
+process runs every clock edge, reports the handshakes of the cycle that ended
+to the model in the specification's order (APB accesses by the first cycle of
+their access phase, then accepted beats), checks the outputs and then drives
+the next cycle. Tests queue work for it through the task interface in
+``md_tb_api.svh``.
+
+* Beats. Each port has a queue of blocks and sends them back to back, with
+  optional random idle cycles. A block describes its header, its candidates'
+  kinds and side bits, a residual pattern per candidate (random, flat, edges,
+  +255, -256, mixed, zero, sparse or explicit samples) and the framing faults
+  to inject (an early first beat, ``last`` on another beat, the unused kind,
+  beats outside a block).
+* Decisions. Every decision is compared field by field, in port order, with
+  the model's next decision of that port. Every accepted first beat must get
+  exactly one decision, and none may arrive unasked.
+* Flow control. ``md_pipe_beat_ready`` is checked every cycle against the
+  specification's rule from the testbench's own credit count. The latency from
+  the closing beat to decision valid is measured on every decision whose
+  decision port was ready throughout, and the beat rate per port is counted.
+* APB. Every access is checked for exactly one wait state, and its PSLVERR and
+  read data are compared with the model. ``md_host_irq`` is compared with the
+  model every cycle.
+* Reset. Every ready and valid output and ``apb_pready`` must be low while the
+  engine is in reset. A reset in mid-traffic resets the model and drops the
+  decisions of blocks in flight.
+* Recording. A test can record the decisions of a run and compare them with
+  another run's, stream by stream.
+
+Tests
+-----
+
+Every test is in ``dv/tests/md_list`` with a fixed seed and runs in
+``make test-md-top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``smoke``
+     - a few blocks on one port with the reset configuration
+   * - ``full_load``
+     - four ports at one beat per cycle, four candidates per block, 64
+       streams, decision ports ready; latency at most 24 and the beat rate
+   * - ``one_and_eight``
+     - back-to-back blocks of one candidate and of eight, beat rate
+   * - ``qp_sweep``
+     - every QP 0 to 51 with chroma offsets -12, 0 and 12
+   * - ``skip_vs_coded``
+     - one prediction sent as inter and as skip at QPs where each wins, and
+       both outcomes seen
+   * - ``identical_candidates``
+     - ties go to the lower candidate index
+   * - ``backpressure``
+     - random decision backpressure until every port runs out of credits
+   * - ``random_init``
+     - traffic after a start from a random state
+   * - ``reset_mid_block``, ``reset_apb_straddle``
+     - reset in mid-block under traffic, with an APB access and a first beat
+       in the first cycle after it, and an access whose setup cycle fell in
+       reset
+   * - ``md_regs_header``
+     - every register of ``sw/include/mrc_md_regs.h`` at its reset value and
+       unlisted addresses refused
+   * - ``md_errors``
+     - every header status and its precedence, every FORMAT case, error bits,
+       W1C meetings, ``md_host_irq`` and drop counts
+   * - ``md_apb_rules``
+     - unlisted and read-only addresses, refused port and chroma writes, byte
+       strobes on tables
+   * - ``md_meetings``
+     - enable, disable, commit and shadow writes one cycle either side of a
+       first beat
+   * - ``md_commit_frames``
+     - commits under traffic landing at the next frame, and wrong-port,
+       bad-header and FORMAT blocks of a stream with a commit pending
+   * - ``md_bank_drain``
+     - table writes swept across the end of a bank's hold after a switch
+   * - ``md_stuck_bank``
+     - an idle stream holding both banks until it is disabled
+   * - ``md_isolation``
+     - stream 5 reconfigured, moved to the other bank, fed bad headers,
+       wrong-port blocks and framing faults, and every other stream's
+       decisions equal to a run without these events
+   * - ``md_random_mix``
+     - four ports and 64 streams with random counts, kinds, residuals, QPs,
+       backpressure and beat gaps, and at low rates header and framing
+       faults, shadow writes and commits, enable changes, table writes to the
+       free bank and bank moves, W1C and drop-count clears and resets
+   * - ``md_random_config``
+     - random per-stream configurations and tables at full rate, latency and
+       beat rate as in ``full_load``
+   * - ``md_coverage_framing``, ``md_coverage_credits``
+     - one-beat blocks, unused kinds and early last beats on every port, and
+       every port held at zero credits and recovering
+
+The lane has a testbench of its own (``dv/unit/md_lane``, ``make
+test-bench-md_lane``), which compares every output of ``mrc_md_lane`` with
+the model's 4x4 functions: every QP and four roundings, full-scale,
+alternating and impulse blocks, skips, random gaps, resets in flight and
+tables rewritten under traffic.
+
+Readings of the specification
+-----------------------------
+
+* A block whose header fails uses no configuration, so it claims no bank.
+  A FORMAT block claims its bank.
+* Enabling clears the frame index only on a change from disabled to enabled,
+  so a write of ``enable`` and ``commit`` to a running stream keeps its frame.
+* A STREAM_CTRL write that disables an enabled stream and changes its port in
+  one write is refused, as step 1 of the write order reads.
+* A table write with no strobe set to a bank in use is still refused.
+* Bits 31:16 of the Tcbf word read 0.
+
 Coverage
 --------
 
 ``make coverage`` builds the engine's top-level testbench (``mrc_md_tb``)
-once with Verilator, beside the rate-control testbench and with the same
-flags and optimization, runs every line of ``dv/tests/md_list`` on that
-build and merges the data with ``verilator_coverage``. The engine's figures
+once with Verilator in its part ``coverage-md``, which runs beside the
+rate-control part with the same flags and optimization. It runs every line of
+``dv/tests/md_list`` on that build and merges the data with
+``verilator_coverage``. The engine's figures
 are checked apart from those of the rate-control engine, with its own list,
 known issues (those of the simulator), exclusions and cover points, and the
-report is written to ``build/coverage/md/report/report.txt``. The target is
+report is written to ``build/coverage-md/report/report.txt``. The target is
 the specification's 90% of the lines and of the branches, taken on the
 engine's totals, and ``make coverage`` fails when either engine misses it. It
 fails as well on an unhit cover point, on a test that fails and is not a known
@@ -137,7 +263,7 @@ Results
 ~~~~~~~
 
 The figures below are from ``make coverage`` on the current tree
-(``build/coverage/md/report/report.txt``). It passed. All 25 tests of the list
+(``build/coverage-md/report/report.txt``). It passed. All 25 tests of the list
 reached their end and passed, and all 61 cover bins were hit.
 
 .. list-table::
@@ -165,6 +291,4 @@ reached their end and passed, and all 61 cover bins were hit.
      - 100.0% (367/367)
      - 100.0% (508/508)
 
-The seven excluded points are not in these counts. The engine's part of
-``make coverage`` at ``JOBS=4`` took 305 s to build (827 s of CPU) and 22 s to
-run the tests (65 s of CPU), on a machine shared with other jobs.
+The seven excluded points are not in these counts.
