@@ -1,7 +1,7 @@
 Layout
 ======
 
-The whole design synthesizes to 557,118 cells (``make synth``), far
+The rate-control engine synthesizes to 561,445 cells (``make synth``), far
 past the 40,000 cells that one layout may hold, so ``make pnr`` lays it out
 as units. Each unit is synthesized from ``rtl/mrc.f``, placed and routed by
 the stock OpenROAD-flow-scripts flow on ASAP7 at 384 MHz (2,604 ps) with
@@ -88,7 +88,7 @@ so its pool is cut to 256 entries,
 which keeps the logic of each entry and two of the three macros and gives
 33,208 cells.
 
-The engine and its two predictors come to 51,782 cells after synthesis (the
+The engine and its two predictors come to 53,656 cells after synthesis (the
 sum of ``mrc_fit_engine``, ``mrc_fit_predict`` and ``mrc_fit_predict_mad`` in
 the table below), and ``mrc_fit`` holds the engine. Both are laid out whole at
 full size as a hierarchy of blocks instead:
@@ -178,8 +178,10 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   missed hold by 194 ps (WC) and 58.5 ps (BC) on the RTL before the loop
   limits. A hook after clock tree
   synthesis (``syn/hold_repair.tcl``) repairs hold again with a higher limit.
-  The unit then carries about 16,700 hold buffers (5,144 from the flow's
-  repair and 11,571 from the hook), which a layout of the whole design, where
+  The unit then carries about 18,500 hold buffers in the last run (5,188
+  from the flow's repair and 10,064 from the hook after clock tree synthesis,
+  and 3,292 from the repair after global routing), which a layout of the
+  whole design, where
   these inputs come from registers on the same tree, would not need.
 * Sign-off figures. A hook (``syn/signoff_report.tcl``) writes the worst
   setup and hold slack at each corner and the number of nets of two or more
@@ -188,11 +190,10 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
 Results
 -------
 
-The table was measured by ``make pnr`` with ``NUM_CORES=4`` and printed by
-``make pnr-check``. ``mrc_fit`` was laid out again into the same build folder
-after its macro setting above, by ``make pnr-mrc_fit`` with the engine and
-predictor units held back (make's ``-o`` for each), so it took the engine's
-layout of that run. Slack is the worst of the routed layout in ps.
+The table was measured by ``make -j4 pnr NUM_CORES=2`` on the RTL of this
+tree, after the fit rounded to nearest, and printed by ``make pnr-check``,
+which passed for every unit of both engines. Slack is the worst of the routed
+layout in ps.
 Cells are counted after synthesis, for ``mrc_fit_engine`` and ``mrc_fit``
 without their blocks.
 
@@ -273,11 +274,11 @@ without their blocks.
      - pass
    * - ``mrc_fit_terms``
      - full
-     - 4,771
-     - 649.3
-     - 1662.5
-     - 39.5
-     - 30.7
+     - 5,888
+     - 595.5
+     - 1625.2
+     - 75.7
+     - 32.7
      - pass
    * - ``mrc_fit_buffer``
      - full, 2 macros
@@ -289,19 +290,19 @@ without their blocks.
      - pass
    * - ``mrc_fit_zpass``
      - full
-     - 6,679
-     - 380.7
-     - 1133.5
-     - 66.4
-     - 29.0
+     - 7,278
+     - 341.7
+     - 1118.7
+     - 69.6
+     - 31.2
      - pass
    * - ``mrc_fit_sigma_pass``
      - full
-     - 8,155
-     - 455.3
-     - 1179.6
-     - 67.1
-     - 30.1
+     - 8,356
+     - 467.7
+     - 1181.5
+     - 62.2
+     - 27.2
      - pass
    * - ``mrc_fit_predict``
      - VOD width
@@ -345,19 +346,19 @@ without their blocks.
      - pass
    * - ``mrc_fit_engine``
      - full, 2 blocks, 2 macros
-     - 28,048
-     - 251.2
-     - 1088.6
-     - 64.2
-     - 23.5
+     - 29,922
+     - 220.6
+     - 1072.4
+     - 64.0
+     - 29.7
      - pass
    * - ``mrc_fit``
      - full, 1 block, 1 macro
-     - 15,152
-     - 321.6
-     - 1124.2
-     - 38.0
-     - 31.9
+     - 16,294
+     - 67.0
+     - 1008.5
+     - 53.8
+     - 30.4
      - pass
 
 Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,
@@ -365,47 +366,9 @@ Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,
 constant x, or a read that can pass the end of an array), so their proofs
 let such an x take any value.
 
-The rows of ``mrc_fit_terms``, ``mrc_fit_zpass``, ``mrc_fit_sigma_pass``,
-``mrc_fit_ratio`` and ``mrc_fit_engine``, and of ``mrc_fit``, which holds the
-terms and the engine, were measured on the RTL before the fit rounded to
-nearest, and these units have not been laid out since. The same holds for the
-cell counts of the engine and of ``mrc_fit`` given above and under Known
-limits, and for the design's cell count at the top of this note. The
-``mrc_fit_ratio`` row is at the unit's default ``ROUND`` of 0, the form that
-the predictors use, which the rounding left as it was. The engine's own
-ratio unit rounds (``ROUND`` = 1), and that form is laid out only inside
-``mrc_fit_engine``.
-
-Synthesis of the changed units on the current RTL gives these figures at the
-slow corner, before layout:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - setup slack (ps)
-     - make target
-   * - ``mrc_fit_terms``
-     - 5,888
-     - +172.5
-     - ``make synth UNIT=mrc_fit_terms``
-   * - ``mrc_fit_zpass``
-     - 7,278
-     - +76.6
-     - ``make synth UNIT=mrc_fit_zpass``
-   * - ``mrc_fit_sigma_pass``
-     - 8,356
-     - +171.8
-     - ``make synth UNIT=mrc_fit_sigma_pass``
-   * - ``mrc_fit_ratio``, ``ROUND`` = 1
-     - 2,784
-     - +234.6
-     - ``make synth UNIT=mrc_fit_ratio SYNTH_PARAMS=ROUND=1``
-   * - ``mrc_fit_engine`` with its predictors
-     - 54,056
-     - +159.6
-     - ``make synth UNIT=mrc_fit_engine``
+The ``mrc_fit_ratio`` row is at the unit's default ``ROUND`` of 0, the form
+that the predictors use. The engine's own ratio unit rounds (``ROUND`` = 1),
+and that form is laid out inside ``mrc_fit_engine``.
 
 Mode-decision engine
 --------------------
@@ -532,8 +495,8 @@ Known limits
   boundary are signed off with the model's figures only.
 * ``mrc_fit_engine`` and ``mrc_fit`` hold more than 40,000 cells after
   routing (tap cells and buffers of the layout included), though each
-  synthesizes to far fewer (44,550 and 45,413 cells after routing in
-  ``make pnr-check``). About 16,700 of the cells of ``mrc_fit`` are the hold
+  synthesizes to far fewer (46,399 and 44,501 cells after routing in
+  ``make pnr-check``). About 18,500 of the cells of ``mrc_fit`` are the hold
   buffers described under Settings.
 * ``mrc_md_lane`` holds more than 40,000 cells after routing (46,754
   in ``make pnr-check``), though it synthesizes to 39,984.
