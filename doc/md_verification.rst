@@ -99,8 +99,10 @@ Every test is in ``dv/tests/md_list`` with a fixed seed and runs in
    * - ``md_random_mix``
      - four ports and 64 streams with random counts, kinds, residuals, QPs,
        backpressure and beat gaps, and at low rates header and framing
-       faults, shadow writes and commits, enable changes, table writes to the
-       free bank and bank moves, W1C and drop-count clears and resets
+       faults, bursts of one-beat blocks, shadow writes and commits, enable
+       changes timed against first beats, table writes to the free bank and
+       bank moves, unlisted and read-only writes, W1C and drop-count clears
+       and resets, then a drop count driven to saturation
    * - ``md_random_config``
      - random per-stream configurations and tables at full rate, latency and
        beat rate as in ``full_load``
@@ -292,3 +294,13 @@ reached their end and passed, and all 61 cover bins were hit.
      - 100.0% (508/508)
 
 The seven excluded points are not in these counts.
+
+Not yet checked
+---------------
+
+* No reduced build (fewer streams or ports) is simulated, so a stream index
+  of ``NUM_STREAMS`` or more and a port field of ``NUM_PORTS`` or more are
+  checked only by proofs of mutant rows (``dv/mutants/README.rst``).
+* Same-cycle meetings are placed by construction in ``md_meetings`` and
+  ``md_bank_drain``, and hit at random elsewhere.
+* A tie is counted by the cover points only between identical candidates.
