@@ -826,11 +826,9 @@ specification says how the status can arise.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the RTL before the fit
-rounded to nearest (``build/coverage/report/report.txt``). The rounding added
-lines and branches to ``mrc_fit_terms``, ``mrc_fit_zpass``,
-``mrc_fit_sigma_pass``, ``mrc_fit_ratio`` and ``mrc_fit_engine``, and the
-figures have not been measured since. That run passed. All 53 tests of the
+The figures below are from ``make coverage`` on the RTL with the fit rounded
+to nearest (``build/coverage/report/report.txt``), in the run of ``.ci/run``
+that passed on this tree. All 53 tests of the
 list reached their end, the 50 outside the known issues passed, the three
 known issues (``accuracy``, ``no_record`` and ``isolation_collide``) failed
 as listed, and every cover point was hit apart from the two excluded bins.
@@ -857,27 +855,27 @@ as listed, and every cover point was hit apart from the two excluded bins.
      - 100.0% (33/33)
      - 100.0% (24/24)
    * - ``mrc_fit``
-     - 95.1% (312/328)
-     - 96.6% (504/522)
+     - 95.0% (321/338)
+     - 96.7% (520/538)
    * - ``mrc_alloc``
-     - 97.0% (258/266)
-     - 97.4% (296/304)
+     - 97.0% (256/264)
+     - 97.4% (294/302)
    * - shared
-     - 99.8% (654/655)
-     - 100.0% (74/74)
+     - 99.9% (672/673)
+     - 100.0% (82/82)
    * - top
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - total
-     - 98.5% (1896/1924)
-     - 97.9% (1385/1415)
+     - 98.5% (1921/1950)
+     - 97.9% (1407/1437)
 
 Both totals meet the target.
 
-These 58 points were left unhit:
+These 59 points were left unhit:
 
 * Saturating arms of the fit (``mrc_fit_engine``, ``mrc_fit_log``,
-  ``mrc_fit_predict``, ``mrc_fit_sigma_pass``, 31 points): the xi2 bound, a
+  ``mrc_fit_predict``, ``mrc_fit_sigma_pass``, 32 points): the xi2 bound, a
   held xi2 outside it, ``log2_xi1``, sigma, U and the predictor's correction
   at their limits, a fit of xi1 alone with no rest left and a sigma step that
   computes a zero sigma. The plant's bits follow the model's own form, so its
