@@ -212,53 +212,36 @@ COVERAGE_MD_UNITS := mrc_md_port mrc_md_lane mrc_md_cost mrc_md_regs
 
 coverage: coverage-rc coverage-md
 
+# $(call coverage_run,SUITE,TEST_LIST,KNOWN_ISSUES,DIR,TB_LIST,TB_TOP,C_SOURCES,RANDOM_START,
+# CHECK_OPTIONS) builds one testbench for coverage in DIR, runs its list and checks the merged data.
+define coverage_run
+rm -rf $(4)
+mkdir -p $(4)/model $(4)/data
+for source in $(7); do \
+  gcc $(MODEL_CFLAGS) -c $$source -o $(4)/model/$$(basename $$source).o || exit 1; \
+done
+$(RUN_TESTS) --suite $(1) --list $(2) --known-issues $(3) \
+  --logs $(4)/logs --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+  --plusarg-option "+random_start=$(8)" \
+  --build "verilator $(COVERAGE_FLAGS) dv/coverage/rtl_only.vlt -f $(5) \
+    $(abspath $(4))/model/*.o --top-module $(6) -Mdir $(4)/obj \
+    -o V$(6) && make -C $(4)/obj -f V$(6).mk $(COVERAGE_CXX) \
+    $(if $(shared_slots),,-j$(JOBS))" \
+  --run "$(4)/obj/V$(6) +verilator+seed+{seed} +verilator+error+limit+1000 \
+    +verilator+coverage+file+$(4)/data/{test}.{seed}.dat +seed={seed} \
+    +test={test} {plusargs}"; \
+  tests=$$?; \
+  python3 dv/coverage/coverage_check.py --list $(2) --data-dir $(4)/data $(9) \
+    --out $(4)/report --target $(COVERAGE_TARGET); \
+  check=$$?; \
+  exit $$(( tests || check ))
+endef
+
 coverage-rc: $(TB_LIST) $(MODEL_LIST) $(TEST_LIST)
-	rm -rf $(COVERAGE_DIR)
-	mkdir -p $(COVERAGE_DIR)/model $(COVERAGE_DIR)/data
-	for source in $(model_sources); do \
-	  gcc $(MODEL_CFLAGS) -c $$source -o $(COVERAGE_DIR)/model/$$(basename $$source).o || exit 1; \
-	done
-	$(RUN_TESTS) --suite coverage --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) \
-	  --logs $(COVERAGE_DIR)/logs --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --plusarg-option "+random_start=$(VERILATOR_RANDOM_START)" \
-	  --build "verilator $(COVERAGE_FLAGS) dv/coverage/rtl_only.vlt -f $(TB_LIST) \
-	    $(abspath $(COVERAGE_DIR))/model/*.o --top-module $(TB_TOP) -Mdir $(COVERAGE_DIR)/obj \
-	    -o V$(TB_TOP) && make -C $(COVERAGE_DIR)/obj -f V$(TB_TOP).mk $(COVERAGE_CXX) \
-	    $(if $(shared_slots),,-j$(JOBS))" \
-	  --run "$(COVERAGE_DIR)/obj/V$(TB_TOP) +verilator+seed+{seed} +verilator+error+limit+1000 \
-	    +verilator+coverage+file+$(COVERAGE_DIR)/data/{test}.{seed}.dat +seed={seed} \
-	    +test={test} {plusargs}"; \
-	  tests=$$?; \
-	  python3 dv/coverage/coverage_check.py --list $(TEST_LIST) --data-dir $(COVERAGE_DIR)/data \
-	    --exclusions dv/coverage/exclusions --covergroups dv/tb/tb_coverage.svh --rtl rtl \
-	    --out $(COVERAGE_DIR)/report --target $(COVERAGE_TARGET); \
-	  check=$$?; \
-	  exit $$(( tests || check ))
+	$(call coverage_run,coverage,$(TEST_LIST),$(KNOWN_ISSUES),$(COVERAGE_DIR),$(TB_LIST),$(TB_TOP),$(model_sources),$(VERILATOR_RANDOM_START),--exclusions dv/coverage/exclusions --covergroups dv/tb/tb_coverage.svh --rtl rtl)
 
 coverage-md: $(MD_TB_LIST) $(MD_MODEL_LIST) $(MD_TEST_LIST)
-	rm -rf $(COVERAGE_MD_DIR)
-	mkdir -p $(COVERAGE_MD_DIR)/model $(COVERAGE_MD_DIR)/data
-	for source in $(md_model_sources); do \
-	  gcc $(MODEL_CFLAGS) -c $$source -o $(COVERAGE_MD_DIR)/model/$$(basename $$source).o || exit 1; \
-	done
-	$(RUN_TESTS) --suite md-coverage --list $(MD_TEST_LIST) --known-issues $(MD_KNOWN_ISSUES) \
-	  --logs $(COVERAGE_MD_DIR)/logs --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --plusarg-option "+random_start=" \
-	  --build "verilator $(COVERAGE_FLAGS) dv/coverage/rtl_only.vlt -f $(MD_TB_LIST) \
-	    $(abspath $(COVERAGE_MD_DIR))/model/*.o --top-module $(MD_TB_TOP) \
-	    -Mdir $(COVERAGE_MD_DIR)/obj -o V$(MD_TB_TOP) && make -C $(COVERAGE_MD_DIR)/obj \
-	    -f V$(MD_TB_TOP).mk $(COVERAGE_CXX) $(if $(shared_slots),,-j$(JOBS))" \
-	  --run "$(COVERAGE_MD_DIR)/obj/V$(MD_TB_TOP) +verilator+seed+{seed} \
-	    +verilator+error+limit+1000 \
-	    +verilator+coverage+file+$(COVERAGE_MD_DIR)/data/{test}.{seed}.dat +seed={seed} \
-	    +test={test} {plusargs}"; \
-	  tests=$$?; \
-	  python3 dv/coverage/coverage_check.py --list $(MD_TEST_LIST) \
-	    --data-dir $(COVERAGE_MD_DIR)/data --exclusions dv/coverage/md_exclusions \
-	    --covergroups dv/tb/md/md_tb_coverage.svh --rtl $(MD_RTL_LIST) \
-	    --units $(COVERAGE_MD_UNITS) --out $(COVERAGE_MD_DIR)/report --target $(COVERAGE_TARGET); \
-	  check=$$?; \
-	  exit $$(( tests || check ))
+	$(call coverage_run,md-coverage,$(MD_TEST_LIST),$(MD_KNOWN_ISSUES),$(COVERAGE_MD_DIR),$(MD_TB_LIST),$(MD_TB_TOP),$(md_model_sources),,--exclusions dv/coverage/md_exclusions --covergroups dv/tb/md/md_tb_coverage.svh --rtl $(MD_RTL_LIST) --units $(COVERAGE_MD_UNITS))
 
 # SYNTHESIS
 elab:
