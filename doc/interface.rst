@@ -39,6 +39,11 @@ below is the cycle in which ``TIMESTAMP`` equals t, and a transfer is accepted
 in cycle t when its handshake completes at the rising edge that ends cycle t.
 The first cycle after release accepts transfers normally.
 
+An APB access whose setup cycle fell in reset, or whose access phase is in
+progress when the reset begins and is held through it, completes as one whose
+access phase begins in cycle 0. A read returns the state after reset, and a
+write takes effect at its completion.
+
 Ports
 -----
 
@@ -236,7 +241,8 @@ Response status
 
 The first code that applies, in the order 6, 2, 3, 4, 5, is returned. A gated
 request is answered with QP = ``FALLBACK_QP``, takes a ledger entry that is
-stale from the start, and changes no state of any stream except its error bit.
+stale from the start, and changes no state of any stream except the error bit
+of the status it returns.
 
 Streams
 -------
@@ -258,9 +264,6 @@ written over APB, and it is started by setting ``CTRL.enable``.
   of its requests accepted before the flush is still being served and none of
   its jobs is pending. If ``enable`` is set at that point, the stream becomes
   STARTING in the same cycle.
-* A flush drops the stream's queued jobs. A job of an older generation
-  finishes without waiting for its frame and changes no state, so a flushed
-  stream whose feedback was lost never holds up the job queue.
 
 Requests accepted in the cycle a state change takes effect see the new state.
 Because every transition is timed from the stream's own APB writes, no other
@@ -321,7 +324,8 @@ A frame-end transfer carries a 64-bit mask. For each stream s in the mask, the
 frame end is taken if, in its cycle t, the stream is ACTIVE, and either it has
 taken no frame end since it became ACTIVE or its last one, taken in cycle
 t\ :sub:`0` with a spacing of g\ :sub:`0` (see below), has t >= t\ :sub:`0` +
-g\ :sub:`0`, and its previous job has finished. A taken frame end of frame f:
+g\ :sub:`0`, and its previous job finished before cycle t. A taken frame end
+of frame f:
 
 * makes f + 1 the stream's current frame;
 * closes frame f in the ledger (the frame goes on collecting feedback);
@@ -426,14 +430,18 @@ counted for a later one, however often the stream is flushed. A flush also
 ends the timers of the stream's frames: a frame whose timeout cycle is the
 cycle the flush takes effect or later never times out and sets no error.
 
-A flush drops the stream's queued jobs. A job of an older generation ends
-without waiting for its frame, so a flushed stream whose feedback was lost
-never holds up the job queue. From the flush until its restart's start work
-is done, the stream's context (the debug window) and its ``JOB_FRAME`` and
-``JOB_TIME`` registers are not specified. A start clears the stream's frame
-slots, committed bits, outstanding counts and in-flight allocations, and sets
-its buffer to ``BUF_INIT``, so nothing of an older generation reaches a
-request of the new one.
+A flush drops the stream's queued jobs. A job of an older generation is
+dropped when it reaches the head of the job queue, or at once if it is
+already waiting for its frame, and it changes no state. A flushed stream
+whose feedback was lost therefore does not hold up the job queue.
+
+A start clears the stream's frame slots, committed bits, outstanding counts
+and in-flight allocations, and sets its buffer to ``BUF_INIT``, so nothing of
+an older generation reaches a request of the new one. From the flush until
+the restart's start work is done, the stream's context (the debug window) and
+its ``JOB_FRAME`` and ``JOB_TIME`` registers are not specified. After the
+start work, ``JOB_FRAME`` and ``JOB_TIME`` show the last job that finished in
+the older generation until a job of the new one finishes.
 
 Timeout and guard
 ~~~~~~~~~~~~~~~~~
@@ -456,7 +464,8 @@ starts. Counting feedback adds its bits. A taken frame end subtracts
 ``BITS_PER_FRAME`` first; a result below zero is clamped to zero and sets
 ``BUF_UNDERFLOW``. After feedback is added, a fullness above ``BUF_SIZE`` sets
 ``BUF_OVERFLOW`` (the fullness is not clamped to ``BUF_SIZE``). In one cycle
-the frame end is applied before the feedback.
+the frame end is applied before the feedback. ``FULLNESS`` and the
+``LEDGER_*`` registers are not specified while the stream is STARTING.
 
 The fullness, ``BUF_INIT``, ``BUF_HIGH`` and ``BUF_LOW`` are signed 32-bit
 values, and ``BUF_SIZE`` and ``BITS_PER_FRAME`` are unsigned, so a negative
@@ -1196,8 +1205,10 @@ All registers are 32 bits wide at word-aligned byte addresses. Writes honour
 ``apb_pstrb``. Reads of write-only bits return 0. An access to an address not
 listed here completes with ``apb_pslverr`` high and has no effect. A write to
 a read-only register is ignored without error. ``apb_pready`` may be held low
-for wait states (an access to the shadow configuration takes up to four
-cycles). ``apb_pprot`` is ignored.
+for wait states (an access to the shadow configuration takes up to five
+cycles from setup to completion). A read returns a value that the register
+held in some cycle from the setup cycle to the completion. ``apb_pprot`` is
+ignored.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1422,7 +1433,8 @@ shadow configuration, held in a RAM and not reset.
      - ``STATUS``
      - RO
      - [1:0] state (0 DISABLED, 1 STARTING, 2 ACTIVE, 3 FLUSHING), [6:4]
-       generation, [31:16] current frame index
+       generation, [31:16] current frame index while ACTIVE, not specified
+       in other states
    * - 0x48
      - ``JOB_FRAME``
      - RO
@@ -1467,6 +1479,11 @@ the stream starts: N = 0, G > 16,
 G = 16, ``hgops`` = 1 and ``qp_max = min(qp_max, 51)``, ``qp_min =
 min(qp_min, qp_max)``.
 
+Outside STARTING, ``FULLNESS`` and the ``LEDGER_*`` registers show the
+stream's exact state once every request of the stream has been answered and
+the stream has had no transfer for 16 cycles. Before that they may trail the
+stream's transfers.
+
 ``mrc_host_irq`` is high while any stream has an error bit set whose enable
 bit is set. ``IRQ_SUMMARY`` shows the same per stream.
 
@@ -1485,13 +1502,13 @@ Error bits
        at or above N
    * - 1
      - ``NOT_ACTIVE``
-     - a request for a stream that is not ACTIVE
+     - a request answered with status INACTIVE
    * - 2
      - ``WRONG_PORT``
-     - a request on a port the stream is not bound to
+     - a request answered with status PORT
    * - 3
      - ``BAD_FRAME``
-     - a request whose frame is not the stream's current frame
+     - a request answered with status FRAME
    * - 4
      - ``UNKNOWN_FB``
      - unknown feedback naming the stream
@@ -1509,11 +1526,12 @@ Error bits
      - a frame timed out
    * - 9
      - ``NO_RECORD``
-     - a request whose frame had no record
+     - a request answered with status NO_RECORD
 
 Each error is charged to the stream it names and to no other. An error set
 by a request is visible over APB once the request's response has left, and
-one set by feedback or a frame end within 8 cycles of that transfer.
+one set by feedback, a frame end or a timeout within 8 cycles of that
+transfer or of the timeout cycle.
 
 Commit
 ~~~~~~
@@ -1614,8 +1632,9 @@ are served correctly but may wait longer.
 Ports are served round robin, one request at most every 4 cycles. A request
 served in cycle s is answered in cycle s + 24 while its port's responses are
 taken without backpressure, so the order of service shows at the ports. A
-port's oldest request not yet served is eligible from 4 cycles after the later
-of its acceptance and the response to the last earlier request of its stream
-on any port (a gated request counts under the stream it names). From the cycle
-it becomes eligible until it is served, every other port is served at most
-once. Which of several eligible ports goes first is free.
+port's oldest request not yet served is eligible from the later of cycle
+a + 4, with a its acceptance, and cycle s + 24, with s the cycle in which the
+last earlier request of its stream on any port was served (a gated request
+counts under the stream it names). From the cycle it becomes eligible until
+it is served, every other port is served at most once. Which of several
+eligible ports goes first is free.
