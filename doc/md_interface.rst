@@ -221,8 +221,10 @@ and blocks of one candidate or eight run at the same beat rate.
 Let c be the cycle in which a block's closing beat is accepted (its ``last``
 beat, or the early first beat of the next block). When ``pipe_md_dec_ready``
 of the port is high from cycle c on, the block's decision is valid no later
-than cycle c + 24. Decisions of a port leave in the order their first beats
-were accepted, and every accepted first beat gets exactly one decision.
+than cycle c + 24. Otherwise the decision is valid no later than the later of
+cycle c + 24 and the cycle after the port's previous decision was taken.
+Decisions of a port leave in the order their first beats were accepted, and
+every accepted first beat gets exactly one decision.
 
 Framing
 -------
@@ -349,7 +351,7 @@ a mix of the two. A block whose header fails changes neither the frame index
 nor the commit.
 
 Disabling a stream with a commit pending makes the copy at once. Enabling a
-stream clears its frame index.
+stream (writing ``enable`` 1 while it is 0) clears its frame index.
 
 Same-cycle meetings
 ~~~~~~~~~~~~~~~~~~~
@@ -393,9 +395,9 @@ A bank is in use in cycle w when any of these holds at the start of cycle w:
 
 * an enabled stream's active configuration selects it;
 * a stream's shadow configuration selects it and a commit is pending;
-* a block that selected it (through the configuration it uses) had its first
-  beat accepted before cycle w and its closing beat accepted in cycle w - 16 or
-  later, or is still open.
+* a block whose header passed and that selected it (through the configuration
+  it uses) had its first beat accepted before cycle w and its closing beat
+  accepted in cycle w - 16 or later, or is still open.
 
 A write to a rate-table word whose access phase begins in cycle w (and
 completes in cycle w + 1) while its bank is in use in cycle w completes with
@@ -529,8 +531,9 @@ the access phase and high in the second, the completion cycle. A read returns
 the value at the start of the first cycle of the access phase, and whether a
 write is refused is decided on the state at that same point. A write that is
 not refused takes effect at the end of its completion cycle. An access phase
-that begins in cycle 0 completes normally, even when its setup cycle fell in
-reset. Reads of unused bits return 0.
+that begins in cycle 0, or that is in progress when the reset begins and is
+held through it, completes as one whose access phase begins in cycle 0, even
+when its setup cycle fell in reset. Reads of unused bits return 0.
 An access to an address not listed completes with ``apb_pslverr`` high, has no
 effect and reads 0. A write to a read-only register is ignored without error.
 ``apb_pstrb`` is used by rate-table writes, where it selects the bytes written,
@@ -650,4 +653,6 @@ Reduced builds
 
 ``NUM_PORTS`` (1 to 4) and ``NUM_STREAMS`` (1 to 64) are parameters of
 ``mrc_md_top``, so that formal harnesses can be built at two ports and four
-streams. Payload widths stay those of the shipped build.
+streams. Payload widths stay those of the shipped build. Bits of
+``ERR_STATUS`` and ``ERR_ENABLE`` for streams at or above ``NUM_STREAMS``
+read 0.
