@@ -171,12 +171,15 @@ Register file
 
 ``mrc_md_regs`` holds the APB slave, the error and enable bits, the drop
 counters, the interrupt flop and the bank in-use logic. The address is decoded
-in the setup cycle into flops that are not reset, so an access phase that
-begins in the first cycle after reset completes normally. Read data and the
-refusal are registered in the first access cycle, and ``apb_pready`` rises in
-the second. ``mrc_md_regs_stream`` holds each stream's enable, port, pending
-commit, last frame and both configurations in flops. Each port's frame is
-compared with every stream's last frame in parallel with the stream select,
-so the compare stays off the lookup answer's path, and each stream listens
-only to the lookup of its bound port. ``mrc_md_regs_tables`` holds the two
-banks of luma and chroma tables in flops with their reset values.
+in every setup cycle into flops that are not reset, and an access phase seen
+while the slave is idle is taken as if its setup had been seen. An access
+whose setup cycle fell in reset, or that is held through a reset, therefore
+completes as one whose access phase begins in the first cycle after reset.
+Read data and the refusal are registered in the first access cycle, and
+``apb_pready`` rises in the second. ``mrc_md_regs_stream`` holds each stream's
+enable, port, pending commit, last frame and both configurations in flops.
+Each port's frame is compared with every stream's last frame in parallel with
+the stream select, so the compare stays off the lookup answer's path, and each
+stream listens only to the lookup of its bound port. ``mrc_md_regs_tables``
+holds the two banks of luma and chroma tables in flops with their reset
+values.
