@@ -245,6 +245,7 @@ module mrc_regs
 
   // APB ACCESS STATE
   apb_state_e apb_state_q;
+  apb_state_e apb_state;  // with an access phase held through reset
   access_t access_q;
   logic access_write_q;
   logic [31:0] wdata_q;
@@ -278,7 +279,7 @@ module mrc_regs
   logic shadow_rvalid_q;
 
   assign alloc_fire = alloc_regs_shadow_valid && shadow_ready_q;
-  assign apb_shadow_read = (apb_state_q == APB_SHADOW_READ) && !alloc_fire;
+  assign apb_shadow_read = (apb_state == APB_SHADOW_READ) && !alloc_fire;
   assign shadow_write = write_fire && (access_q.sel == SEL_SHADOW);
   assign shadow_ce = alloc_fire || apb_shadow_read || shadow_write;
   assign shadow_addr = alloc_fire ? INDEX_W'(alloc_regs_shadow_stream) : access_q.stream;
@@ -479,28 +480,40 @@ module mrc_regs
   // APB SEQUENCE
   // Every access takes one setup and one wait cycle. Ledger reads wait one
   // more for the debug port, and shadow accesses one more for the RAM.
+  function automatic apb_state_e first_state(input reg_sel_e sel, input logic write);
+    apb_state_e result;
+    if (sel == SEL_SHADOW) begin
+      result = APB_SHADOW_READ;
+    end else if (sel == SEL_LEDGER && !write) begin
+      result = APB_LEDGER_WAIT;
+    end else begin
+      result = APB_LOCAL;
+    end
+    return result;
+  endfunction
+
+  // An access phase seen in idle was held through a reset, and its setup
+  // cycle loaded the access flops, which have no reset. It goes on from its
+  // first access state, as if its access phase began in this cycle.
+  always_comb begin
+    apb_state = apb_state_q;
+    if ((apb_state_q == APB_IDLE) && apb_psel && apb_penable) begin
+      apb_state = first_state(access_q.sel, access_write_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_state_q <= APB_IDLE;
-      access_q <= '{sel: SEL_UNMAPPED, index: '0, stream: '0};
-      access_write_q <= 1'b0;
       pready_q <= 1'b0;
       pslverr_q <= 1'b0;
       shadow_ready_q <= 1'b0;
     end else begin
-      case (apb_state_q)
+      case (apb_state)
         APB_IDLE: begin
           shadow_ready_q <= 1'b1;
           if (apb_psel && !apb_penable) begin
-            access_q <= apb_decode;
-            access_write_q <= apb_pwrite;
-            if (apb_decode.sel == SEL_SHADOW) begin
-              apb_state_q <= APB_SHADOW_READ;
-            end else if (apb_decode.sel == SEL_LEDGER && !apb_pwrite) begin
-              apb_state_q <= APB_LEDGER_WAIT;
-            end else begin
-              apb_state_q <= APB_LOCAL;
-            end
+            apb_state_q <= first_state(apb_decode.sel, apb_pwrite);
           end
         end
         APB_LOCAL: begin
@@ -539,6 +552,8 @@ module mrc_regs
   // APB DATA
   always_ff @(posedge clk) begin
     if ((apb_state_q == APB_IDLE) && apb_psel && !apb_penable) begin
+      access_q <= apb_decode;
+      access_write_q <= apb_pwrite;
       wdata_q <= apb_pwdata;
       wstrb_q <= apb_pstrb;
     end
@@ -552,11 +567,11 @@ module mrc_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prdata_q <= '0;
-    end else if (apb_state_q == APB_LOCAL) begin
+    end else if (apb_state == APB_LOCAL) begin
       prdata_q <= access_write_q ? '0 : local_rdata;
-    end else if (apb_state_q == APB_LEDGER_DATA) begin
+    end else if (apb_state == APB_LEDGER_DATA) begin
       prdata_q <= ledger_rdata;
-    end else if (apb_state_q == APB_SHADOW_DATA) begin
+    end else if (apb_state == APB_SHADOW_DATA) begin
       prdata_q <= access_write_q ? '0 : shadow_rdata;
     end
   end

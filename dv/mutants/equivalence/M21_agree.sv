@@ -25,19 +25,19 @@ module mrc_regs_m21_agree #(
     started_q <= 1'b1;
   end
 
+  // The access flops have no reset, so both units power up with one field.
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
+      assume (mutant_stream_q == stream);
     end
   end
 
   // ROW TEXT
   // The decode sets the stream field for every address of the stream region
   // and leaves the default everywhere else.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mutant_stream_q <= '0;
-    end else if (load) begin
+  always_ff @(posedge clk) begin
+    if (load) begin
       mutant_stream_q <= stream_region ? decoded_stream : '1;
     end
   end
@@ -71,11 +71,11 @@ bind mrc_regs mrc_regs_m21_agree #(
     .decoded_stream(apb_decode.stream),
     .stream        (access_q.stream),
     .stream_sel    (access_q.sel >= SEL_SHADOW),
-    .apb_quick     (apb_state_q inside {APB_IDLE, APB_LOCAL, APB_COMPLETE}),
+    .apb_quick     (apb_state inside {APB_IDLE, APB_LOCAL, APB_COMPLETE}),
     .shadow_use    (apb_shadow_read || shadow_write),
     .control_use   (ctrl_write || port_write),
-    .refusal_use   ((apb_state_q == APB_SHADOW_DATA) && access_write_q),
+    .refusal_use   ((apb_state == APB_SHADOW_DATA) && access_write_q),
     .error_use     (write_fire && (access_q.sel inside {SEL_ERROR, SEL_ERROR_ENABLE})),
-    .read_use      ((apb_state_q == APB_LOCAL) && (access_q.sel >= SEL_CTRL)),
-    .ledger_use    (apb_state_q == APB_LEDGER_WAIT)
+    .read_use      ((apb_state == APB_LOCAL) && (access_q.sel >= SEL_CTRL)),
+    .ledger_use    (apb_state == APB_LEDGER_WAIT)
 );
