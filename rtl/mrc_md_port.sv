@@ -100,7 +100,6 @@ module mrc_md_port
   // FRAMING STATE
   logic open_q;  // inside a block after every beat up to stage 1
   logic held_q;  // stage 1 delivers the early first beat of the cycle before
-  logic held_same_stream_q;  // that beat's one-beat block shares the stream just reported
   mrc_md_status_e block_status_q;  // header status of the newest block
   logic [MD_CAND_W-1:0] block_last_cand_q;
   logic [MD_CAND_W-1:0] cand_q;  // position of the block's next beat
@@ -270,13 +269,11 @@ module mrc_md_port
   // cycle behind the close of the block it ends. Ready is low in that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q             <= 1'b0;
-      held_q             <= 1'b0;
-      held_same_stream_q <= 1'b0;
+      open_q <= 1'b0;
+      held_q <= 1'b0;
     end else begin
-      open_q             <= open_after_s1;
-      held_q             <= early_s1;
-      held_same_stream_q <= (beat_q.header.stream == block_stream_q);
+      open_q <= open_after_s1;
+      held_q <= early_s1;
     end
   end
 
@@ -454,9 +451,9 @@ module mrc_md_port
   // ERRORS AND DROPS
   // An early first and last beat ends two blocks in one cycle, and the one
   // error port can report only one. The old block is reported in its own
-  // cycle and the new one in the held cycle, unless it has the same stream.
-  assign port_regs_error_valid = close_s1 && close_known_s1 && close_failed_s1 &&
-      !(held_q && held_same_stream_q);
+  // cycle and the new one in the held cycle, even on the same stream, so that
+  // a clear between the two cannot lose the second.
+  assign port_regs_error_valid = close_s1 && close_known_s1 && close_failed_s1;
   assign port_regs_error_stream = close_entry_s1.stream;
   assign port_regs_drop = drop_s1;
 

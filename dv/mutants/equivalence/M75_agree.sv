@@ -8,8 +8,6 @@ module mrc_md_top_m75_agree
     input logic                                  rst_n,
     input logic [NUM_PORTS-1:0]                  close_s1,
     input logic [NUM_PORTS-1:0]                  close_failed_s1,
-    input logic [NUM_PORTS-1:0]                  held_q,
-    input logic [NUM_PORTS-1:0]                  held_same_stream_q,
     input logic [NUM_PORTS-1:0][MD_STREAM_W-1:0] close_stream_s1,
     input logic [NUM_PORTS-1:0]                  port_regs_error_valid,
     input logic [NUM_PORTS-1:0][MD_STREAM_W-1:0] port_regs_error_stream,
@@ -38,10 +36,8 @@ module mrc_md_top_m75_agree
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign original_known[p] = (close_stream_s1[p] < MD_STREAM_W'(NUM_STREAMS));
     assign mutant_known[p] = (close_stream_s1[p] <= MD_STREAM_W'(NUM_STREAMS));
-    assign original_valid[p] = close_s1[p] && original_known[p] && close_failed_s1[p] &&
-        !(held_q[p] && held_same_stream_q[p]);
-    assign mutant_valid[p] = close_s1[p] && mutant_known[p] && close_failed_s1[p] &&
-        !(held_q[p] && held_same_stream_q[p]);
+    assign original_valid[p] = close_s1[p] && original_known[p] && close_failed_s1[p];
+    assign mutant_valid[p] = close_s1[p] && mutant_known[p] && close_failed_s1[p];
   end
 
   // ERROR BITS SET FROM EITHER VALID
@@ -80,9 +76,6 @@ bind mrc_md_top mrc_md_top_m75_agree #(
     .rst_n                 (rst_n),
     .close_s1              ({g_port[1].u_port.close_s1, g_port[0].u_port.close_s1}),
     .close_failed_s1       ({g_port[1].u_port.close_failed_s1, g_port[0].u_port.close_failed_s1}),
-    .held_q                ({g_port[1].u_port.held_q, g_port[0].u_port.held_q}),
-    .held_same_stream_q    ({g_port[1].u_port.held_same_stream_q,
-                             g_port[0].u_port.held_same_stream_q}),
     .close_stream_s1       ({g_port[1].u_port.close_entry_s1.stream,
                              g_port[0].u_port.close_entry_s1.stream}),
     .port_regs_error_valid (port_regs_error_valid),
