@@ -22,9 +22,10 @@ test thread never races the clock edge.
 * APB. ``apb_write`` and ``apb_read`` follow APB4 with any number of wait
   states. ``apb_pprot`` carries arbitrary values. Every completed access is
   reported to the model in its completion cycle, and PSLVERR and the read bits
-  the model predicts are compared. Where the model reports a value as unknown
-  (a PSLVERR or an interrupt level it cannot fix in that cycle), the compare is
-  skipped and counted in the summary.
+  the model predicts are compared. An access on the bus when ``rst_n`` falls
+  is held through the reset and completes after release. Where the model
+  reports a value as unknown (a PSLVERR or an interrupt level it cannot fix in
+  that cycle), the compare is skipped and counted in the summary.
 * Pipelines. Each port sends on a fixed slot grid (48 cycles by default, phase
   12 cycles per port) with optional bursts, so acceptance never depends on
   response timing. Streams are bound to ports and send frames of N blocks in
@@ -170,17 +171,22 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - both ends of the block index, the last blocks' feedback matched
        (LEDGER registers), block indices at and beyond N clamped
    * - ``reset_mid_traffic``
-     - eight streams, reset in mid-frame with an APB read in flight
+     - eight streams, reset in mid-frame a cycle after an APB read
      - an APB access and a request both accepted in cycle 0 after the reset,
        then full service after a new start
    * - ``reset_random_start``
      - ``reset_mid_traffic`` from a random state of ``mrc_top``
      - the same, with the first reset taken from an arbitrary state
    * - ``reset_quiet``
-     - four streams, three resets: with every input valid in reset, with only
-       an APB write in its access phase, and with only feedback in flight
+     - four streams, three resets: with every input valid in reset, a cycle
+       after an APB write, and with only feedback in flight
      - no port ready in reset (top checker), no transfer taken in reset,
        reset values after each reset, full service after a new start
+   * - ``apb_reset_hold``
+     - reads of ID and writes of MAD_MAX and FALLBACK_QP, each either in its
+       access phase when ``rst_n`` falls or set up in the last cycle of reset
+     - the access completes after release, the read returns the reset state
+       and the write reads back, each within 200 clock edges of release
    * - ``errors_isolation``
      - ``full_load`` twice from reset, the second time with a dropped
        feedback, a wrong-port request, a MAD above ``MAD_MAX``, feedback for
@@ -641,6 +647,11 @@ Not yet checked
 
 * ``accuracy`` does not reach the error ratio at G = 16 (Closed-loop
   accuracy) and is listed in ``dv/tests/known_issues``.
+* An APB access held through a reset never completes on the current RTL
+  (``apb_pready`` stays low after release), so ``apb_reset_hold`` is listed
+  in ``dv/tests/known_issues``. The other reset tests let their last access
+  complete before ``rst_n`` falls, because a held access would stall them
+  too.
 * Successive fits from a stale sigma do not converge (``recovery_loop`` in
   ``dv/unit/fit/known_issues``).
 * Feedback sent before its response has left is not checked, because the

@@ -178,6 +178,7 @@ module tb;
   int apb_issued;
   int apb_completed;
   int apb_wait_cycles;
+  bit apb_early_setup;  // start a queued access in the last cycle of reset
 
   // CHECK REQUESTS AND COUNTERS
   bit irq_check_pending;
@@ -274,6 +275,7 @@ module tb;
       "isolation": fork test_isolation(); join
       "isolation_collide": fork test_isolation_collide(); join
       "reset_quiet": fork test_reset_quiet(); join
+      "apb_reset_hold": fork test_apb_reset_hold(); join
       "error_table": fork test_error_table(); join
       "no_record": fork test_no_record(); join
       "identical_q": fork test_identical_q(); join

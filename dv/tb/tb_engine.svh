@@ -11,8 +11,9 @@ function automatic void note_model(string text);
 endfunction
 
 // RESET OF TESTBENCH STATE
-// Everything in flight is lost with the block's reset, so the queues are emptied and the
-// streams forget their traffic.
+// Everything in flight on the streaming ports is lost with the block's reset, so the queues are
+// emptied and the streams forget their traffic. An APB access already on the bus stays there,
+// because an APB4 master cannot withdraw it, and completes after release.
 function automatic void clear_traffic();
   for (int p = 0; p < NUM_PORTS; p++) begin
     port_request[p] = null;
@@ -39,12 +40,6 @@ function automatic void clear_traffic();
   fe_queue_at.delete();
   fe_queue_mask.delete();
   fe_driven = 1'b0;
-  if (apb_current != null) begin
-    apb_current.aborted = 1'b1;
-    apb_current = null;
-    apb_completed++;
-  end
-  apb_access_phase = 1'b0;
   irq_check_pending = 1'b0;
 endfunction
 
@@ -448,7 +443,7 @@ function automatic void drive_apb();
     return;
   end
   apb_current = apb_queue.pop_front();
-  apb_current.setup_cycle = cycle;
+  apb_current.setup_cycle = in_reset ? -1 : cycle;
   apb_wait_cycles = 0;
   apb_psel <= 1'b1;
   apb_penable <= 1'b0;
@@ -473,12 +468,14 @@ function automatic void drive_idle();
                           edge_draw(31, 3 * p + 2)};
       ec_mrc_fb[p] <= {edge_draw(32, 3 * p), edge_draw(32, 3 * p + 1), edge_draw(32, 3 * p + 2)};
     end
-    apb_psel <= 1'b1;
-    apb_penable <= 1'b1;
-    apb_pwrite <= 1'b1;
-    apb_paddr <= 16'h0018;  // GUARD_CYCLES
-    apb_pwdata <= 32'd5;
-    apb_pstrb <= 4'hF;
+    if (apb_current == null) begin
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b1;
+      apb_pwrite <= 1'b1;
+      apb_paddr <= 16'h0018;  // GUARD_CYCLES
+      apb_pwdata <= 32'd5;
+      apb_pstrb <= 4'hF;
+    end
     return;
   end
   pipe_mrc_req_valid <= '0;
@@ -486,8 +483,17 @@ function automatic void drive_idle();
   pipe_mrc_fe_valid <= 1'b0;
   pipe_mrc_fe_mask <= '0;
   pipe_mrc_rsp_ready <= '0;
-  apb_psel <= 1'b0;
-  apb_penable <= 1'b0;
+  if (apb_current == null) begin
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+  end
+endfunction
+
+// APB IN RESET
+// A held access moves on from its setup phase and then waits in its access phase. With
+// apb_early_setup set, a queued access starts in cycle -1, so its access phase begins in cycle 0.
+function automatic void drive_apb_in_reset();
+  if (apb_current != null || (apb_early_setup && release_edges == 1)) drive_apb();
 endfunction
 
 // CYCLE ENGINE
@@ -531,6 +537,7 @@ always @(posedge clk) begin : engine
 
   if (in_reset) begin
     drive_idle();
+    drive_apb_in_reset();
   end else begin
     for (int p = 0; p < NUM_PORTS; p++) drive_request(p);
     drive_frame_end();

@@ -50,8 +50,8 @@ class apb_command;
   int strb;
   int rdata;
   bit slverr;
-  bit aborted;
-  longint setup_cycle;
+  bit aborted;  // given up by apb_abandon
+  longint setup_cycle;  // -1 when set up in the last cycle of reset
   longint accept_cycle;
   longint port_number;  // requests its port accepted before it since reset
 endclass

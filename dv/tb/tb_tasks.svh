@@ -112,6 +112,16 @@ task automatic apb_check(input int addr);
   apb_read(addr, data);
 endtask
 
+// Gives up the access on the bus after a test has found that it never completes, so that the
+// test can go on to its next case. No legal APB4 master does this.
+function automatic void apb_abandon();
+  if (apb_current == null) return;
+  apb_current.aborted = 1'b1;
+  apb_current = null;
+  apb_access_phase = 1'b0;
+  apb_completed++;
+endfunction
+
 // RESET
 task automatic reset_assert();
   @(negedge clk);

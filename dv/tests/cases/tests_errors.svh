@@ -11,12 +11,10 @@ task automatic test_reset_mid_traffic();
   start_traffic(0, 8, 4, FE_FREE);
   wait_cycles(1500);
 
-  // reset with requests, responses, feedback and an APB read in flight
-  command = apb_post(1'b0, REG_ID, 0, 0);
-  wait_cycles(1);
+  // reset with requests, responses and feedback in flight, a cycle after an APB read
+  // An access held on the bus through a reset is tested by apb_reset_hold.
+  apb_check(REG_ID);
   reset_assert();
-  if (command.aborted) $display("APB read in flight was cut by the reset");
-  else $display("APB read completed before the reset");
   wait_cycles(3);
 
   // An APB access and a request are waiting when the reset ends, so both start in cycle 0.
