@@ -79,6 +79,10 @@ Every test is in ``dv/tests/md_list`` with a fixed seed and runs in
    * - ``md_errors``
      - every header status and its precedence, every FORMAT case, error bits,
        W1C meetings, ``md_host_irq`` and drop counts
+   * - ``md_early_last``
+     - an early first beat that is also last, both blocks FORMAT, on one
+       stream and on two, with a clear of ``ERR_STATUS_LO`` completing in
+       c + 1 or c + 2 and the register read in c + 6
    * - ``md_apb_rules``
      - unlisted and read-only addresses, refused port and chroma writes, byte
        strobes on tables
@@ -304,3 +308,9 @@ Not yet checked
 * Same-cycle meetings are placed by construction in ``md_meetings`` and
   ``md_bank_drain``, and hit at random elsewhere.
 * A tie is counted by the cover points only between identical candidates.
+* When both blocks of an early first beat that is also last belong to one
+  stream, a clear of ``ERR_STATUS_LO`` completing in c + 2 clears the bit on
+  the current RTL, although the one-beat block sets it at the end of c + 2.
+  ``md_early_last`` is listed in ``dv/tests/md_known_issues``. Its case with
+  the clear in c + 1 gives the same read whether the one-beat block sets its
+  bit in c + 1 or in c + 2, so only the c + 2 case tells the two apart.

@@ -671,6 +671,89 @@ task automatic control_test_errors();
   md_wait_idle();
 endtask
 
+// EARLY FIRST BEAT THAT IS ALSO LAST, BOTH BLOCKS FORMAT
+// A two-beat block of stream 0 opens in cycle t on port 0, and in cycle c = t + 2 a first and
+// last beat of the second stream closes it and a one-beat block at once. A write to
+// ERR_STATUS_LO completes in c + offset and the register is read in c + 6. The one-beat block
+// sets its bit at the end of c + 2, so a clear completing in c + 1 or c + 2 leaves both
+// streams' bits set. The model predicts the read as well, and every read is compared with it.
+task automatic control_early_last_case(input longint t, input int second_stream,
+                                       input int clear, input int offset, inout int number);
+  md_block_t b;
+  md_dec_t d;
+  md_apb_t write_result;
+  md_apb_t read_result;
+  int write_id;
+  int read_id;
+  int expected;
+  longint c;
+  string what;
+
+  c = t + 2;
+  what = $sformatf("streams 0 and %0d, clear 0x%0h completing in c + %0d", second_stream, clear,
+                   offset);
+  control_check(md_cycle() < t - 4, $sformatf("%s: cycle %0d already passed", what, t));
+
+  b = md_block(0, 0, number, 20, 2, 0);
+  md_cut_block(b, 2);
+  b.at_cycle = t;
+  md_send(0, b);
+  b = md_block(second_stream, 0, number + 1, 20, 2, 0);
+  md_last_at(b, 0);
+  md_send(0, b);
+  write_id = md_apb_post(1'b1, MD_REG_ERR_STATUS_LO, clear, 'hF, c + offset - 1);
+  read_id = md_apb_post(1'b0, MD_REG_ERR_STATUS_LO, 0, 'hF, c + 6);
+  md_apb_wait(write_id, write_result);
+  md_apb_wait(read_id, read_result);
+  md_wait_idle();
+
+  // placement
+  if (control_decision(0, 0, number, what, d)) begin
+    control_expect_meeting({what, ", first beat of the two-beat block"}, d.first_cycle, t);
+    control_expect_meeting({what, ", two-beat block closed"}, d.close_cycle, c);
+  end
+  if (control_decision(second_stream, 0, number + 1, what, d)) begin
+    control_expect_meeting({what, ", first and last beat"}, d.first_cycle, c);
+  end
+  control_expect_meeting({what, ", clear completion"}, write_result.done_cycle, c + offset);
+  control_expect_meeting({what, ", read"}, read_result.first_cycle, c + 6);
+
+  // statuses and error bits
+  control_expect_status(0, 0, number, MD_STATUS_FORMAT, {what, ", two-beat block"});
+  control_expect_status(second_stream, 0, number + 1, MD_STATUS_FORMAT, {what, ", one-beat block"});
+  expected = 1 | (1 << second_stream);
+  control_check(!read_result.aborted && read_result.rdata == expected,
+                $sformatf("%s: ERR_STATUS_LO read 0x%08h in cycle c + 6, expected 0x%08h", what,
+                          read_result.rdata, expected));
+  number += 2;
+endtask
+
+task automatic control_test_early_last();
+  longint done;
+  int number;
+
+  md_record(1'b1);
+  md_stream_default(0, 0);
+  number = 0;
+
+  // same stream, at the cycles of the rule
+  control_early_last_case(16, 0, 'h1, 2, number);
+
+  // same stream, clear one cycle earlier
+  control_write_done(MD_REG_ERR_STATUS_LO, -1, done);
+  md_wait_idle();
+  control_early_last_case(md_cycle() + 12, 0, 'h1, 1, number);
+
+  // one-beat block of another stream
+  md_stream_default(1, 0);
+  control_write_done(MD_REG_ERR_STATUS_LO, -1, done);
+  md_wait_idle();
+  control_early_last_case(md_cycle() + 12, 1, 'h2, 2, number);
+  control_write_done(MD_REG_ERR_STATUS_LO, -1, done);
+  md_wait_idle();
+  control_early_last_case(md_cycle() + 12, 1, 'h3, 1, number);
+endtask
+
 // SAME-CYCLE MEETINGS
 // Places the block's first beat in cycle t on an idle port and a write completing in cycle
 // t + offset, and fails unless both land where planned.
@@ -1466,6 +1549,7 @@ task automatic md_control_test(input string name, output bit found);
   case (name)
     "md_apb_rules": fork control_test_apb_rules(); join
     "md_errors": fork control_test_errors(); join
+    "md_early_last": fork control_test_early_last(); join
     "md_meetings": fork control_test_meetings(); join
     "md_commit_frames": fork control_test_commit_frames(); join
     "md_bank_drain": fork control_test_bank_drain(); join
