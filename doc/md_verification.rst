@@ -308,9 +308,6 @@ Not yet checked
 * Same-cycle meetings are placed by construction in ``md_meetings`` and
   ``md_bank_drain``, and hit at random elsewhere.
 * A tie is counted by the cover points only between identical candidates.
-* When both blocks of an early first beat that is also last belong to one
-  stream, a clear of ``ERR_STATUS_LO`` completing in c + 2 clears the bit on
-  the current RTL, although the one-beat block sets it at the end of c + 2.
-  ``md_early_last`` is listed in ``dv/tests/md_known_issues``. Its case with
-  the clear in c + 1 gives the same read whether the one-beat block sets its
-  bit in c + 1 or in c + 2, so only the c + 2 case tells the two apart.
+* In ``md_early_last`` the case with the clear in c + 1 gives the same read
+  whether the one-beat block sets its bit in c + 1 or in c + 2, so only the
+  c + 2 case tells the two apart.

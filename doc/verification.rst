@@ -178,8 +178,9 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - ``reset_mid_traffic`` from a random state of ``mrc_top``
      - the same, with the first reset taken from an arbitrary state
    * - ``reset_quiet``
-     - four streams, three resets: with every input valid in reset, a cycle
-       after an APB write, and with only feedback in flight
+     - four streams, three resets: with every input valid in reset, with only
+       an APB write in its access phase, held through the reset, and with only
+       feedback in flight
      - no port ready in reset (top checker), no transfer taken in reset,
        reset values after each reset, full service after a new start
    * - ``apb_reset_hold``
@@ -647,11 +648,6 @@ Not yet checked
 
 * ``accuracy`` does not reach the error ratio at G = 16 (Closed-loop
   accuracy) and is listed in ``dv/tests/known_issues``.
-* An APB access held through a reset never completes on the current RTL
-  (``apb_pready`` stays low after release), so ``apb_reset_hold`` is listed
-  in ``dv/tests/known_issues``. The other reset tests let their last access
-  complete before ``rst_n`` falls, because a held access would stall them
-  too.
 * Successive fits from a stale sigma do not converge (``recovery_loop`` in
   ``dv/unit/fit/known_issues``).
 * Feedback sent before its response has left is not checked, because the

@@ -83,6 +83,28 @@ module mrc_regs_checker
   assert property (@(posedge clk) disable iff (!armed) apb_pslverr |-> apb_pready)
   else $error("mrc_regs_checker: PSLVERR without PREADY");
 
+  // Every access completes within four access cycles (five with its setup), also one whose
+  // access phase was held through a reset.
+  localparam int unsigned ACCESS_CYCLES_MAX = 4;
+
+  logic [2:0] access_waits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_waits_q <= '0;
+    end else if (apb_psel && apb_penable && !apb_pready) begin
+      access_waits_q <= access_waits_q + 1'b1;
+    end else begin
+      access_waits_q <= '0;
+    end
+  end
+
+  a_access_completes :
+  assert property (@(posedge clk) disable iff (!armed)
+                   apb_psel && apb_penable |-> 32'(access_waits_q) < ACCESS_CYCLES_MAX)
+  else $error("mrc_regs_checker: APB access not complete after %0d access cycles",
+              ACCESS_CYCLES_MAX);
+
   // The first edge after power-up still samples power-up values, because a
   // reset that starts low gives the asynchronous clears no edge to act on.
   logic edge_seen = 1'b0;

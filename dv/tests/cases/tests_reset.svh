@@ -1,7 +1,8 @@
 // RESET WITH FEW PORTS ACTIVE
-// Every input asks for a transfer during the first reset. Later resets fall a cycle after an APB
-// write with nothing else going on, and then cut feedback with no request in flight. After each
-// reset the registers must read their reset values and a new start must give full service.
+// Every input asks for a transfer during the first reset. Later resets fall while an APB write is
+// in its access phase with nothing else going on, and then cut feedback with no request in
+// flight. After each reset the registers must read their reset values and a new start must give
+// full service.
 task automatic reset_service_check(int first, int count);
   check_registers(first, count);
   apb_check(REG_GUARD_CYCLES);
@@ -16,6 +17,7 @@ task automatic reset_service_check(int first, int count);
 endtask
 
 task automatic test_reset_quiet();
+  apb_command command;
   longint sent;
 
   // every input valid in reset
@@ -24,13 +26,14 @@ task automatic test_reset_quiet();
   reset_noise = 1'b0;
   reset_service_check(0, 4);
 
-  // only APB: reset in the cycle after a shadow write
-  // An access held on the bus through a reset is tested by apb_reset_hold.
+  // only APB: a shadow write held through the reset from its access phase
   wait_quiet();
-  apb_write(stream_reg(0, OFFSET_BITS_PER_FRAME), 'h1234);
+  command = apb_post(1'b1, stream_reg(0, OFFSET_BITS_PER_FRAME), 'h1234, 'hF);
+  while (!(apb_current == command && apb_access_phase)) @(negedge clk);
   reset_assert();
   wait_cycles(3);
   reset_release();
+  apb_check(stream_reg(0, OFFSET_BITS_PER_FRAME));
   apb_check(REG_GUARD_CYCLES);
   reset_service_check(0, 4);
 
