@@ -153,7 +153,8 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        frames, guard 30,000
      - every frame end carries all 64 streams, latency at most 40, no request
        stall, each job of the last frame end finished within 30,000 cycles and
-       in ascending stream order (JOB_FRAME, JOB_TIME)
+       in ascending stream order (JOB_FRAME, JOB_TIME), with the whole-job
+       times of that frame printed
    * - ``full_load_aligned``
      - as ``full_load`` with all four ports sending in the same cycle, one
        frame
@@ -163,7 +164,8 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - as ``full_load`` with feedback exactly 256 blocks behind, two frames
      - no request stall, latency at most 40, and every job of the last frame
        end finished within 30,000 cycles and in ascending stream order
-       (JOB_FRAME, JOB_TIME), with the longest job time printed
+       (JOB_FRAME, JOB_TIME), with the longest job time and the whole-job
+       times of that frame printed
    * - ``big_frame``
      - two streams with N = 138,240, the first and last 64 blocks of three
        frames
@@ -378,6 +380,22 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        ``refit_bound``, the jobs from the lost stream on finished after its
        timeout, FB_TIMEOUT on the lost stream only (Frame end, Timeout and
        guard, Where transfers meet)
+   * - ``job_time_mixed``
+     - streams 3, 13, 23, 33, 43 and 53 on ports 0 to 3 in turn, N = 2, one
+       HGOP, G = 16 and G = 1 alternating, 22 frames, MAD, VOD and P0 drawn
+       over their ranges, 60 to 240 bits per block whatever the QP, each frame
+       complete before one frame end of all six, GUARD_CYCLES 3,500 and
+       FB_TIMEOUT 500
+     - each job's JOB_FRAME after every frame end, and every job that is not
+       the first of its batch finished at most 262 cycles after the one
+       before (Timeout and guard)
+   * - ``job_time_full``
+     - streams 1, 8, 15, 22, 29, 36, 43 and 50 at G = 1, N = 4, one HGOP,
+       BITS_PER_FRAME 600, 22 frames, feedback from a model with xi1 120,
+       xi2 -30 and 5% noise, so every fit takes three steps and bounds xi2,
+       GUARD_CYCLES 4,000 and FB_TIMEOUT 500, seeds 76 and 77
+     - as ``job_time_mixed``, and a mean gap of at most 200 cycles over
+       frames 15 to 21, whose fits read 16 history entries
    * - ``frame_end_flush``
      - eight streams of 16 blocks, guard 30,000, FB_TIMEOUT 1,500, free frame
        ends; streams 2 and 6 alone on port 2 with directed frames whose last

@@ -144,6 +144,7 @@ module tb;
   bit stream_feedback_lost[NUM_STREAMS];  // every feedback of the stream is dropped
   bit one_request_per_stream;  // a stream sends again only once its request is answered
   int stream_fb_bits[NUM_STREAMS];  // bits of every feedback of the stream, or -1 for the plant
+  int stream_plant[NUM_STREAMS];
   longint qp_log[NUM_STREAMS][$];
 
   typedef struct {
@@ -191,6 +192,8 @@ module tb;
   longint twin_outside;
   longint twin_unknown;
   longint frame_bits[NUM_STREAMS][int];  // plant bits fed back, by stream and frame
+  longint frame_fed[NUM_STREAMS][int];  // cycle of the last feedback accepted, by stream and frame
+  bit frame_lost[NUM_STREAMS][int];  // some feedback of the frame dropped
 
   // FRAME RECORDS SEEN BY THE MODEL
   typedef struct {
@@ -230,6 +233,7 @@ module tb;
   `include "tb_coverage.svh"
   `include "tests_basic.svh"
   `include "tests_load.svh"
+  `include "tests_job_time.svh"
   `include "tests_errors.svh"
   `include "tests_mutants.svh"
   `include "tests_commit.svh"
@@ -271,6 +275,8 @@ module tb;
       "register_scope": fork test_register_scope(); join
       "full_load_aligned": fork test_full_load_aligned(); join
       "refit_bound": fork test_refit_bound(); join
+      "job_time_mixed": fork test_job_time_mixed(); join
+      "job_time_full": fork test_job_time_full(); join
       "isolation": fork test_isolation(); join
       "isolation_collide": fork test_isolation_collide(); join
       "reset_quiet": fork test_reset_quiet(); join

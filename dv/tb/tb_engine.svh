@@ -32,6 +32,8 @@ function automatic void clear_traffic();
     stream_had_fe[s] = 1'b0;
     stream_frames_left[s] = 0;
     stream_feedback_lost[s] = 1'b0;
+    frame_fed[s].delete();
+    frame_lost[s].delete();
   end
   fe_mode = FE_OFF;
   fe_directed_pending = 1'b0;
@@ -166,6 +168,7 @@ function automatic void observe_feedback(int p, longint ended);
     if (tag_holder[p][fb.tag] == fb.source) tag_holder[p][fb.tag] = null;
     fb.source.fb_accept_cycle = ended;
     frame_bits[fb.stream][fb.frame] += fb.bits;
+    frame_fed[fb.stream][fb.frame] = ended;
   end
   feedback_sent++;
 endfunction
@@ -410,6 +413,7 @@ function automatic void drive_feedback(int p);
     head = feedback_queue[p][0];
     if (head.fb_action == FB_DROP) begin
       void'(feedback_queue[p].pop_front());
+      frame_lost[head.stream][head.frame] = 1'b1;
       feedback_dropped++;
     end else if (head.fb_action == FB_HOLD) begin
       held_queue[p].push_back(feedback_queue[p].pop_front());

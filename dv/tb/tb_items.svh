@@ -61,3 +61,9 @@ localparam int PATTERN_NATURAL = 0;
 localparam int PATTERN_LETTERBOX = 1;
 localparam int PATTERN_FADE = 2;
 localparam int PATTERN_STILL = 3;  // every frame has the same statistics
+localparam int PATTERN_SPREAD = 4;  // MAD codes 16 to 400 and VOD codes 100 to 40,000, drawn apart
+
+// ENTROPY-CODER PLANTS
+localparam int PLANT_DRIFT = 0;  // model form with drifting parameters and 15% noise
+localparam int PLANT_UNIFORM = 1;  // 60 to 240 bits per block whatever the QP
+localparam int PLANT_STEADY = 2;  // xi1 120, xi2 -30 and sigma 1, with 5% noise

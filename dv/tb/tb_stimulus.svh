@@ -39,6 +39,13 @@ function automatic void make_stats(input int stream, input int frame, input int 
   int row;
   int still;
 
+  if (stream_pattern[stream] == PATTERN_SPREAD) begin
+    mad = 16 + int'($floor(385.0 * draw(stream, frame, block, 14)));
+    vod = 100 + int'($floor(39901.0 * draw(stream, frame, block, 15)));
+    p0 = int'($floor(256.0 * draw(stream, frame, block, 16)));
+    return;
+  end
+
   still = stream_pattern[stream] == PATTERN_STILL;
   texture = 2.0 + 10.0 * draw(stream, 0, 0, 11);
   drift = still ? 1.0 : 1.0 + 0.25 * $sin(0.7 * frame + stream);
@@ -66,8 +73,9 @@ function automatic void make_stats(input int stream, input int frame, input int 
 endfunction
 
 // ENTROPY-CODER PLANT
-// Bits follow the model's form with slowly drifting sigma, xi1 and xi2 and a 15% Gaussian-like
-// noise per block.
+// The drifting plant follows the model's form with slowly drifting sigma, xi1 and xi2 and a 15%
+// Gaussian-like noise per block. The steady plant has a negative intercept, so every fit
+// bounds xi2, and a uniform noise of 5%.
 function automatic int plant_bits(block_item item, int qp);
   real q_step;
   real sigma;
@@ -90,6 +98,11 @@ function automatic int plant_bits(block_item item, int qp);
   xi2 = 6.0 * (1.0 + 0.5 * $sin(0.1 * f + s));
   mad_real = real'(item.mad) / 16.0;
   vod_real = real'(item.vod) / 16.0;
+  if (stream_plant[s] == PLANT_UNIFORM) return 60 + int'($floor(181.0 * draw(s, f, v, 25)));
+  if (stream_plant[s] == PLANT_STEADY) begin
+    bits = 120.0 * $sqrt(($sqrt(vod_real) + $sqrt(mad_real)) / q_step) - 30.0;
+    return clamp_int(bits * (0.95 + 0.1 * draw(s, f, v, 26)), (1 << BITS_W) - 1);
+  end
   bits = xi1 * $sqrt((sigma * $sqrt(vod_real) + $sqrt(mad_real)) / q_step) + xi2;
   noise = (draw(s, f, v, 21) + draw(s, f, v, 22) + draw(s, f, v, 23) + draw(s, f, v, 24) - 2.0)
           * $sqrt(3.0);

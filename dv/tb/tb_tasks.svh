@@ -70,6 +70,7 @@ task automatic defaults();
     stream_skip_from[s] = -1;
     stream_skip_to[s] = -1;
     stream_fb_bits[s] = -1;
+    stream_plant[s] = PLANT_DRIFT;
   end
   void'($value$plusargs("watchdog=%d", watchdog_edges));
 endtask
@@ -206,6 +207,8 @@ task automatic start_stream(int s);
   stream_frame[s] = 0;
   stream_next_block[s] = 0;
   stream_had_fe[s] = 1'b0;
+  frame_fed[s].delete();
+  frame_lost[s].delete();
 endtask
 
 task automatic wait_active(int first, int count);

@@ -1,11 +1,143 @@
+// WHOLE-JOB TIMES
+// A job's time runs from the later of its frame's completion and the previous job's finish to
+// its own finish. A job whose predecessor finished before its frame was complete begins a
+// batch, and its time from completion is kept apart as a latency.
+localparam int JOB_GAP_LIMIT = 262;  // specification's job time
+localparam int JOB_GAP_MEAN = 200;  // specification's mean job time
+
+typedef struct {
+  longint sum;
+  int count;
+  longint worst;
+  int worst_stream;
+  int worst_frame;
+  int over;
+  longint latency_worst;
+  int latency_stream;
+  int latency_frame;
+  int batches;
+} job_gaps_t;
+
+function automatic job_gaps_t no_job_gaps();
+  job_gaps_t gaps;
+  gaps = '{default: 0};
+  gaps.worst = -1;
+  gaps.latency_worst = -1;
+  return gaps;
+endfunction
+
+// The frame is complete at its frame end, or at its last feedback if that came later, or at
+// its timeout if feedback was dropped or came later still.
+function automatic longint frame_complete(int s, int frame, longint fe_cycle);
+  longint complete;
+  complete = fe_cycle;
+  if (frame_fed[s].exists(frame) && frame_fed[s][frame] > complete) complete = frame_fed[s][frame];
+  if (frame_lost[s].exists(frame) || complete > fe_cycle + fb_timeout_cycles) begin
+    complete = fe_cycle + fb_timeout_cycles;
+  end
+  return complete;
+endfunction
+
+// Jobs are given in the order they ran, and previous is the finish of the job before the first
+// of them (-1 for none). With limit set, every gap over the specification's limit is a mismatch.
+function automatic void measure_jobs(inout job_gaps_t total, input int frame, input int streams[$],
+                                     input longint ready[$], input longint finish[$],
+                                     input longint previous, input bit limit);
+  job_gaps_t gaps;
+  string gap_text;
+  string latency_text;
+  longint gap;
+
+  gaps = no_job_gaps();
+  gap_text = "";
+  latency_text = "";
+  for (int k = 0; k < streams.size(); k++) begin
+    if (previous < ready[k]) begin
+      gap = finish[k] - ready[k];
+      latency_text = {latency_text, $sformatf(" %0d:%0d", streams[k], gap)};
+      gaps.batches++;
+      if (gap > gaps.latency_worst) begin
+        gaps.latency_worst = gap;
+        gaps.latency_stream = streams[k];
+        gaps.latency_frame = frame;
+      end
+    end else begin
+      gap = finish[k] - previous;
+      gap_text = {gap_text, $sformatf(" %0d:%0d", streams[k], gap)};
+      gaps.sum += gap;
+      gaps.count++;
+      if (gap > gaps.worst) begin
+        gaps.worst = gap;
+        gaps.worst_stream = streams[k];
+        gaps.worst_frame = frame;
+      end
+      if (gap > JOB_GAP_LIMIT) begin
+        gaps.over++;
+        if (limit) begin
+          note_mismatch($sformatf("stream %0d: job of frame %0d finished %0d cycles after the previous, limit %0d",
+                                  streams[k], frame, gap, JOB_GAP_LIMIT));
+        end
+      end
+    end
+    previous = finish[k];
+  end
+
+  $display("jobs of frame %0d: latency (stream:cycles)%s, gaps%s", frame, latency_text, gap_text);
+  if (gaps.count > 0) begin
+    $display("jobs of frame %0d: gap mean %0.1f worst %0d over %0d gaps, %0d over %0d", frame,
+             real'(gaps.sum) / gaps.count, gaps.worst, gaps.count, gaps.over, JOB_GAP_LIMIT);
+  end
+  add_job_gaps(total, gaps);
+endfunction
+
+function automatic void add_job_gaps(inout job_gaps_t total, input job_gaps_t gaps);
+  total.sum += gaps.sum;
+  total.count += gaps.count;
+  total.over += gaps.over;
+  total.batches += gaps.batches;
+  if (gaps.worst > total.worst) begin
+    total.worst = gaps.worst;
+    total.worst_stream = gaps.worst_stream;
+    total.worst_frame = gaps.worst_frame;
+  end
+  if (gaps.latency_worst > total.latency_worst) begin
+    total.latency_worst = gaps.latency_worst;
+    total.latency_stream = gaps.latency_stream;
+    total.latency_frame = gaps.latency_frame;
+  end
+endfunction
+
+function automatic real job_gap_mean(job_gaps_t total);
+  return total.count > 0 ? real'(total.sum) / total.count : 0.0;
+endfunction
+
+function automatic void report_job_gaps(string what, job_gaps_t total);
+  string text;
+  text = $sformatf("whole-job times %s: gap mean %0.1f worst %0d (stream %0d frame %0d)", what,
+                   job_gap_mean(total), total.worst, total.worst_stream, total.worst_frame);
+  text = {text, $sformatf(" over %0d gaps, %0d over %0d,", total.count, total.over,
+                          JOB_GAP_LIMIT)};
+  text = {text, $sformatf(" first-job latency worst %0d (stream %0d frame %0d) over %0d batches",
+                          total.latency_worst, total.latency_stream, total.latency_frame,
+                          total.batches)};
+  $display("%s", text);
+endfunction
+
 // JOB TIMES
 // Each stream's job of the last frame end must finish within the specification's 30,000 cycles,
-// and the jobs of one frame-end transfer finish in ascending stream order.
+// and the jobs of one frame-end transfer finish in ascending stream order. The whole-job times
+// of the frame are printed but not held to their limits. The jobs of the frame end before have
+// all finished by the guard of 30,000, so the first job begins a batch.
 task automatic check_job_times(int first, int count, longint fe_cycle, int frame);
   int job_frame;
   int job_time;
   longint previous;
   longint longest;
+  int streams[$];
+  longint ready[$];
+  longint finish[$];
+  job_gaps_t total;
+
   wait_until(fe_cycle + 30000 + 1);
   previous = fe_cycle;
   longest = -1;
@@ -15,7 +147,9 @@ task automatic check_job_times(int first, int count, longint fe_cycle, int frame
     if (job_frame[31] != 1'b1 || job_frame[15:0] != 16'(frame)) begin
       note_mismatch($sformatf("stream %0d: JOB_FRAME 0x%08h, expected frame %0d finished", s,
                               job_frame, frame));
-    end else if (longint'(unsigned'(job_time)) <= fe_cycle ||
+      continue;
+    end
+    if (longint'(unsigned'(job_time)) <= fe_cycle ||
                  longint'(unsigned'(job_time)) > fe_cycle + 30000) begin
       note_mismatch($sformatf("stream %0d: job of frame %0d finished @%0d, frame end @%0d", s,
                               frame, unsigned'(job_time), fe_cycle));
@@ -24,10 +158,17 @@ task automatic check_job_times(int first, int count, longint fe_cycle, int frame
                               s, unsigned'(job_time), previous));
     end
     previous = longint'(unsigned'(job_time));
-    if (job_frame[31] && previous - fe_cycle > longest) longest = previous - fe_cycle;
+    if (previous - fe_cycle > longest) longest = previous - fe_cycle;
+    streams.push_back(s);
+    ready.push_back(frame_complete(s, frame, fe_cycle));
+    finish.push_back(previous);
   end
   $display("jobs of frame %0d: the last finished %0d cycles after the frame end, limit 30000",
            frame, longest);
+
+  total = no_job_gaps();
+  measure_jobs(total, frame, streams, ready, finish, -1, 1'b0);
+  report_job_gaps($sformatf("of frame %0d", frame), total);
 endtask
 
 task automatic check_no_stall();

@@ -1,0 +1,174 @@
+// JOB TIME RUNS
+// The requests of a frame go out JOB_LEAD cycles before the guard allows its frame end, with
+// each block's feedback right after its response. The frame end of all the streams comes at the
+// guard, or 60 cycles after the last feedback if that is later. JOB_FRAME and JOB_TIME are read
+// JOB_READ_AHEAD cycles before the next frame end may come.
+localparam int JOB_LEAD = 300;
+localparam int JOB_READ_AHEAD = 700;
+
+task automatic run_job_frames(input int streams[$], input int blocks, input int frames,
+                              input int full_from, output job_gaps_t total,
+                              output job_gaps_t full);
+  logic [NUM_STREAMS-1:0] mask;
+  block_item items[$];
+  longint complete;
+  longint fe_at;
+  longint fe_cycle;
+  longint previous;
+  longint ready[$];
+  longint finish[$];
+  int run[$];
+  int job_frame;
+  int job_time;
+  job_gaps_t gaps;
+
+  mask = '0;
+  foreach (streams[k]) mask[streams[k]] = 1'b1;
+  total = no_job_gaps();
+  full = no_job_gaps();
+  previous = -1;
+
+  for (int f = 0; f < frames; f++) begin
+    // requests and feedback
+    if (f > 0) wait_until(fe_last_cycle + guard_cycles - JOB_LEAD);
+    items.delete();
+    for (int v = 0; v < blocks; v++) begin
+      foreach (streams[k]) begin
+        send_request(stream_port[streams[k]], streams[k], f, v);
+        items.push_back(last_directed(stream_port[streams[k]]));
+      end
+    end
+    wait_quiet();
+    complete = 0;
+    foreach (items[k]) begin
+      if (items[k].fb_accept_cycle < 0) begin
+        note_mismatch($sformatf("stream %0d frame %0d block %0d: no feedback before the frame end",
+                                items[k].stream, f, items[k].block));
+      end else if (items[k].fb_accept_cycle > complete) begin
+        complete = items[k].fb_accept_cycle;
+      end
+    end
+
+    // frame end
+    fe_at = complete + 60;
+    if (f > 0 && fe_at < fe_last_cycle + guard_cycles) fe_at = fe_last_cycle + guard_cycles;
+    send_frame_end(mask, fe_at);
+    fe_cycle = fe_last_cycle;
+
+    // jobs
+    wait_until(fe_cycle + guard_cycles - JOB_READ_AHEAD);
+    run.delete();
+    ready.delete();
+    finish.delete();
+    foreach (streams[k]) begin
+      apb_read(stream_reg(streams[k], OFFSET_JOB_FRAME), job_frame);
+      apb_read(stream_reg(streams[k], OFFSET_JOB_TIME), job_time);
+      if (job_frame[31] != 1'b1 || job_frame[15:0] != 16'(f)) begin
+        note_mismatch($sformatf("stream %0d: JOB_FRAME 0x%08h, expected frame %0d finished",
+                                streams[k], job_frame, f));
+        continue;
+      end
+      if (longint'(unsigned'(job_time)) <= fe_cycle) begin
+        note_mismatch($sformatf("stream %0d: job of frame %0d finished @%0d, frame end @%0d",
+                                streams[k], f, unsigned'(job_time), fe_cycle));
+      end
+      if (finish.size() > 0 && longint'(unsigned'(job_time)) <= finish[finish.size() - 1]) begin
+        note_mismatch($sformatf("stream %0d: job of frame %0d finished @%0d, not after the previous stream's @%0d",
+                                streams[k], f, unsigned'(job_time), finish[finish.size() - 1]));
+      end
+      run.push_back(streams[k]);
+      ready.push_back(frame_complete(streams[k], f, fe_cycle));
+      finish.push_back(longint'(unsigned'(job_time)));
+    end
+    if (cycle >= fe_cycle + guard_cycles) begin
+      note_mismatch($sformatf("frame %0d: job registers read @%0d, at or after the next frame end @%0d",
+                              f, cycle, fe_cycle + guard_cycles));
+    end
+
+    gaps = no_job_gaps();
+    measure_jobs(gaps, f, run, ready, finish, previous, 1'b1);
+    add_job_gaps(total, gaps);
+    if (f >= full_from) add_job_gaps(full, gaps);
+    if (finish.size() > 0) previous = finish[finish.size() - 1];
+  end
+endtask
+
+// MIXED HISTORIES
+// Streams 3, 23 and 43 have G = 16, so their levels hold short histories for the 22 frames,
+// and streams 13, 33 and 53 have G = 1, with one level that fills in 16 frames. N = 2 and one
+// HGOP per intra period. MAD, VOD and P0 are drawn over the ranges of the full-history test,
+// and the feedback is 60 to 240 bits per block drawn whatever the QP, against BITS_PER_FRAME
+// of 300. With the testbench's own statistics, or with bits that follow the model, no gap
+// went above 248 cycles on seed 75. Only the limit of 262 applies, since the histories are
+// mixed.
+//
+// GUARD_CYCLES 3,500 and FB_TIMEOUT 500 break the rule that FB_TIMEOUT plus 64 job times
+// (17,268 cycles) stay within the guard. Only six jobs share the queue and no feedback is lost,
+// so 500 plus six job times (2,072 cycles) is what the rule protects, well within the guard.
+localparam int MIXED_STREAMS[6] = '{3, 13, 23, 33, 43, 53};
+
+task automatic test_job_time_mixed();
+  int streams[$];
+  job_gaps_t total;
+  job_gaps_t full;
+
+  reset_block();
+  set_guard(3500);
+  set_fb_timeout(500);
+  for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 0;
+  foreach (MIXED_STREAMS[k]) begin
+    streams.push_back(MIXED_STREAMS[k]);
+    stream_pattern[MIXED_STREAMS[k]] = PATTERN_SPREAD;
+    stream_plant[MIXED_STREAMS[k]] = PLANT_UNIFORM;
+    config_stream(MIXED_STREAMS[k], k % NUM_PORTS, 2, 300, k % 2 == 0 ? 4 : 0, 0, 10, 51, 2, 1);
+  end
+  foreach (streams[k]) start_stream(streams[k]);
+  wait_active(streams[0], streams[streams.size() - 1] - streams[0] + 1);
+
+  run_job_frames(streams, 2, 22, 22, total, full);
+  report_job_gaps("over 22 frames", total);
+  check_registers(0, NUM_STREAMS);
+endtask
+
+// FULL HISTORIES
+// Eight streams at G = 1 with one HGOP per intra period, N = 4 and BITS_PER_FRAME 600. MAD,
+// VOD and P0 are drawn uniformly over their ranges for every block, and the steady plant gives
+// the feedback, so every fit takes its three steps and bounds xi2. The job of frame 15 is the
+// first whose fit reads 16 history entries, so frames 15 to 21 (seven frames, 49 gaps) are held
+// to the mean of 200, and every frame to the limit of 262.
+//
+// GUARD_CYCLES 4,000 and FB_TIMEOUT 500 break the rule that FB_TIMEOUT plus 64 job times stay
+// within the guard. With eight jobs in the queue and no feedback lost, 500 plus eight job times
+// (2,596 cycles) is well within it.
+localparam int FULL_STREAMS[8] = '{1, 8, 15, 22, 29, 36, 43, 50};
+localparam int FULL_FROM = 15;
+
+task automatic test_job_time_full();
+  int streams[$];
+  job_gaps_t total;
+  job_gaps_t full;
+
+  reset_block();
+  set_guard(4000);
+  set_fb_timeout(500);
+  for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 0;
+  foreach (FULL_STREAMS[k]) begin
+    streams.push_back(FULL_STREAMS[k]);
+    stream_pattern[FULL_STREAMS[k]] = PATTERN_SPREAD;
+    stream_plant[FULL_STREAMS[k]] = PLANT_STEADY;
+    config_stream(FULL_STREAMS[k], k % NUM_PORTS, 4, 600, 0, 0, 10, 51, 2, 1);
+  end
+  foreach (streams[k]) start_stream(streams[k]);
+  wait_active(streams[0], streams[streams.size() - 1] - streams[0] + 1);
+
+  run_job_frames(streams, 4, 22, FULL_FROM, total, full);
+  report_job_gaps("over 22 frames", total);
+  report_job_gaps($sformatf("over frames %0d to 21", FULL_FROM), full);
+  if (full.count == 0) begin
+    note_mismatch("no gap measured with full histories");
+  end else if (job_gap_mean(full) > JOB_GAP_MEAN) begin
+    note_mismatch($sformatf("mean gap %0.1f over frames %0d to 21 with full histories, limit %0d",
+                            job_gap_mean(full), FULL_FROM, JOB_GAP_MEAN));
+  end
+  check_registers(0, NUM_STREAMS);
+endtask
