@@ -669,6 +669,11 @@ Not yet checked
   repeated within one frame (``late_feedback``). A later owner of the same
   stream, frame and block after a flush and restart is not tried.
 * History contents are compared only where the model predicts them.
+* Jobs take longer than the specification's job time. In ``job_time_mixed``
+  a job on a full history after one on a short history finishes up to 304
+  cycles after it, against 262, and in ``job_time_full`` the mean gap with
+  16 history entries is 208 cycles, against 200. Both are listed in
+  ``dv/tests/known_issues``.
 * NO_RECORD is not reached. A frame end is taken only once the stream's
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed
