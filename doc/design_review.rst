@@ -201,8 +201,9 @@ version, and the specification now carries the fixes.
        streams ending a frame together by ``FB_TIMEOUT``, past another
        stream's next frame end
      - high
-     - ``FB_TIMEOUT`` plus 64 job times must be at most ``GUARD_CYCLES``,
-       and the reset value of ``FB_TIMEOUT`` is lowered to 13,000 to meet it
+     - ``FB_TIMEOUT`` + 16,986 (the chain bound of 64 jobs) must be at most
+       ``GUARD_CYCLES``, and the reset value of ``FB_TIMEOUT`` is lowered to
+       13,000 to meet it
      - ``reset_registers`` and ``regs_header`` (the reset value); no test
        ends 64 frames together with a lost feedback
    * - first version: streams losing every feedback above the specified load

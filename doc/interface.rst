@@ -447,11 +447,25 @@ Timeout and guard
 ~~~~~~~~~~~~~~~~~
 
 Jobs run in frame-end order, so a frame that waits for its timeout delays the
-jobs queued behind it. Every job still finishes before its stream's next
-frame end when ``FB_TIMEOUT`` plus 64 job times (the specification allows 262
-cycles each, 16,768 in all) is at most ``GUARD_CYCLES``. The reset values,
-13,000 and 30,000, meet it, and 13,000 lies above the specified feedback lag
-of 12,288 cycles. A setting that breaks the rule can let one stream's lost
+jobs queued behind it. A job is ready in the cycle from which it can run,
+which is the later of its frame end and the cycle its frame is closed by its
+last feedback or its timeout. It finishes when its ``JOB_TIME`` is written.
+Its job time runs from the later of its ready cycle and the previous job's
+finish to its own finish.
+
+* A job that is ready before the previous job finishes has a job time of at
+  most 262 cycles, and of 200 cycles on average while every level's history
+  holds 16 entries.
+* A job that is ready after the previous job has finished (the first job of a
+  run) finishes within 480 cycles of its ready cycle.
+* The k-th job of a run finishes within 480 + (k - 1) * 262 cycles of the
+  ready cycle of the run's first job.
+
+Every job still finishes before its stream's next frame end when
+``FB_TIMEOUT`` + 480 + 63 * 262 (``FB_TIMEOUT`` + 16,986) is at most
+``GUARD_CYCLES``. The reset values, 13,000 and 30,000, meet it, and 13,000
+lies above the specified feedback lag of 12,288 cycles. A setting that breaks
+the rule can let one stream's lost
 feedback delay another stream's job past its next frame end, which is then
 ignored, and can hold a flushed stream in FLUSHING past
 s + ``GUARD_CYCLES`` until its dropped jobs reach the head of the queue.

@@ -282,8 +282,8 @@ A job whose generation is no longer the stream's is dropped when it reaches
 the head of the queue, or at once if it is already polling for its frame, so a
 flushed stream's job never waits for its frame. A dropped job behind the head
 still holds ``fit_regs_job_busy[s]``, and with it the stream's FLUSHING state,
-until it reaches the head. When ``FB_TIMEOUT`` plus 64 job times is at most
-``GUARD_CYCLES``, as the interface asks, that happens before the guard ends.
+until it reaches the head. When ``GUARD_CYCLES`` meets the guard rule of the
+interface (section Timeout and guard), that happens before the guard ends.
 
 ``mrc_alloc`` prepares records. A start job reads the stream's shadow word
 from ``mrc_regs`` (``alloc_regs_shadow_*``), writes the stream word, records 0

@@ -165,8 +165,9 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - as ``full_load`` with feedback exactly 256 blocks behind, two frames
      - no request stall, latency at most 40, and every job of the last frame
        end finished within 30,000 cycles and in ascending stream order
-       (JOB_FRAME, JOB_TIME), with the longest job time and the whole-job
-       times of that frame printed
+       (JOB_FRAME, JOB_TIME), the first job within 480 cycles of its frame
+       end and every job within the run bound, with the whole-job times of
+       that frame printed
    * - ``big_frame``
      - two streams with N = 138,240, the first and last 64 blocks of three
        frames
@@ -393,9 +394,10 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        over their ranges, 60 to 240 bits per block whatever the QP, each frame
        complete before one frame end of all six, GUARD_CYCLES 3,500 and
        FB_TIMEOUT 500
-     - each job's JOB_FRAME after every frame end, and every job that is not
+     - each job's JOB_FRAME after every frame end, every job that is not
        the first of its batch finished at most 262 cycles after the one
-       before (Timeout and guard)
+       before, the first within 480 cycles of its ready cycle, and every job
+       within the run bound (Timeout and guard)
    * - ``job_time_full``
      - streams 1, 8, 15, 22, 29, 36, 43 and 50 at G = 1, N = 4, one HGOP,
        BITS_PER_FRAME 600, 22 frames, feedback from a model with xi1 120,

@@ -4,6 +4,7 @@
 // batch, and its time from completion is kept apart as a latency.
 localparam int JOB_GAP_LIMIT = 262;  // specification's job time
 localparam int JOB_GAP_MEAN = 200;  // specification's mean job time
+localparam int JOB_RUN_FIRST = 480;  // specification's bound on the first job of a run
 
 typedef struct {
   longint sum;
@@ -16,6 +17,7 @@ typedef struct {
   int latency_stream;
   int latency_frame;
   int batches;
+  longint chain_slack;  // least slack against the run bound
 } job_gaps_t;
 
 function automatic job_gaps_t no_job_gaps();
@@ -23,6 +25,7 @@ function automatic job_gaps_t no_job_gaps();
   gaps = '{default: 0};
   gaps.worst = -1;
   gaps.latency_worst = -1;
+  gaps.chain_slack = JOB_RUN_FIRST;
   return gaps;
 endfunction
 
@@ -40,6 +43,8 @@ endfunction
 
 // Jobs are given in the order they ran, and previous is the finish of the job before the first
 // of them (-1 for none). With limit set, every gap over the specification's limit is a mismatch.
+// The first job of a run and the run as a whole are always held to their bounds. A run that
+// began before the first job given is not held to the run bound, because its start is unknown.
 function automatic void measure_jobs(inout job_gaps_t total, input int frame, input int streams[$],
                                      input longint ready[$], input longint finish[$],
                                      input longint previous, input bit limit);
@@ -47,13 +52,24 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
   string gap_text;
   string latency_text;
   longint gap;
+  longint run_ready;
+  longint run_bound;
+  int run_index;
 
   gaps = no_job_gaps();
+  run_ready = -1;
+  run_index = 0;
   gap_text = "";
   latency_text = "";
   for (int k = 0; k < streams.size(); k++) begin
     if (previous < ready[k]) begin
+      run_ready = ready[k];
+      run_index = 0;
       gap = finish[k] - ready[k];
+      if (gap > JOB_RUN_FIRST) begin
+        note_mismatch($sformatf("stream %0d: job of frame %0d finished %0d cycles after it was ready, limit %0d",
+                                streams[k], frame, gap, JOB_RUN_FIRST));
+      end
       latency_text = {latency_text, $sformatf(" %0d:%0d", streams[k], gap)};
       gaps.batches++;
       if (gap > gaps.latency_worst) begin
@@ -62,6 +78,7 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
         gaps.latency_frame = frame;
       end
     end else begin
+      run_index++;
       gap = finish[k] - previous;
       gap_text = {gap_text, $sformatf(" %0d:%0d", streams[k], gap)};
       gaps.sum += gap;
@@ -77,6 +94,14 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
           note_mismatch($sformatf("stream %0d: job of frame %0d finished %0d cycles after the previous, limit %0d",
                                   streams[k], frame, gap, JOB_GAP_LIMIT));
         end
+      end
+    end
+    if (run_ready >= 0) begin
+      run_bound = run_ready + JOB_RUN_FIRST + longint'(run_index) * JOB_GAP_LIMIT;
+      if (run_bound - finish[k] < gaps.chain_slack) gaps.chain_slack = run_bound - finish[k];
+      if (finish[k] > run_bound) begin
+        note_mismatch($sformatf("stream %0d: job of frame %0d, job %0d of its run, finished @%0d, past the run bound @%0d",
+                                streams[k], frame, run_index, finish[k], run_bound));
       end
     end
     previous = finish[k];
@@ -100,6 +125,7 @@ function automatic void add_job_gaps(inout job_gaps_t total, input job_gaps_t ga
     total.worst_stream = gaps.worst_stream;
     total.worst_frame = gaps.worst_frame;
   end
+  if (gaps.chain_slack < total.chain_slack) total.chain_slack = gaps.chain_slack;
   if (gaps.latency_worst > total.latency_worst) begin
     total.latency_worst = gaps.latency_worst;
     total.latency_stream = gaps.latency_stream;
@@ -117,9 +143,10 @@ function automatic void report_job_gaps(string what, job_gaps_t total);
                    job_gap_mean(total), total.worst, total.worst_stream, total.worst_frame);
   text = {text, $sformatf(" over %0d gaps, %0d over %0d,", total.count, total.over,
                           JOB_GAP_LIMIT)};
-  text = {text, $sformatf(" first-job latency worst %0d (stream %0d frame %0d) over %0d batches",
+  text = {text, $sformatf(" first-job latency worst %0d (stream %0d frame %0d) over %0d batches,",
                           total.latency_worst, total.latency_stream, total.latency_frame,
                           total.batches)};
+  text = {text, $sformatf(" least run-bound slack %0d", total.chain_slack)};
   $display("%s", text);
 endfunction
 
