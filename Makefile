@@ -286,7 +286,7 @@ PNR_PARAMS_mrc_arb := NUM_STREAMS=16
 PNR_PARAMS_mrc_ledger := NUM_PORTS=1 NUM_STREAMS=4 LEDGER_DEPTH=256
 PNR_TOP_mrc_fit_predict_mad := mrc_fit_predict
 PNR_PARAMS_mrc_fit_predict_mad := X_W=16
-PNR_TOP_mrc_fit_divide := mrc_div_iter
+PNR_TOP_mrc_fit_divide := mrc_div_count
 PNR_PARAMS_mrc_fit_divide := DIVIDEND_W=30 DIVISOR_W=5
 PNR_PARAMS_mrc_md_regs := NUM_STREAMS=16
 PNR_BLACKBOXES_mrc_fit_engine := mrc_fit_predict

@@ -22,6 +22,7 @@ rtl/mrc_ledger_pool.sv
 rtl/mrc_ledger_stream.sv
 rtl/mrc_ledger.sv
 rtl/mrc_div_iter.sv
+rtl/mrc_div_count.sv
 rtl/mrc_fit_ratio.sv
 rtl/mrc_fit_predict.sv
 rtl/mrc_fit_terms.sv

@@ -509,7 +509,7 @@ module mrc_fit_engine
                            (offset_adjusted_q >> DIVIDEND_LIMIT_W) != '0 ?
                            DIVIDEND_W'(1) << DIVIDEND_LIMIT_W : DIVIDEND_W'(offset_adjusted_q);
 
-  mrc_div_iter #(
+  mrc_div_count #(
       .DIVIDEND_W(DIVIDEND_W),
       .DIVISOR_W (5)
   ) u_divide (

@@ -3,6 +3,7 @@ rtl/mrc_ram_1r1w.sv
 rtl/mrc_sqrt.sv
 rtl/mrc_div.sv
 rtl/mrc_div_iter.sv
+rtl/mrc_div_count.sv
 rtl/mrc_log2_rom.sv
 rtl/mrc_exp2_rom.sv
 rtl/mrc_fit_ratio.sv
