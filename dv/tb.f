@@ -3,6 +3,7 @@
 dv/checkers/mrc_checker_arm.sv
 dv/checkers/mrc_fifo_checker.sv
 dv/checkers/mrc_ram_checker.sv
+dv/checkers/mrc_div_count_checker.sv
 dv/checkers/mrc_arb_checker.sv
 dv/checkers/mrc_blk_checker.sv
 dv/checkers/mrc_ctx_checker.sv

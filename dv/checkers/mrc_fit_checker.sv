@@ -46,7 +46,9 @@ module mrc_fit_checker
     input logic                                        log_offset_lookup,
     input logic         [            3:0]              xi2_share,
     input logic         [           27:0]              engine_sum_s,
-    input logic         [            4:0]              engine_count
+    input logic         [            4:0]              engine_count,
+    input logic                                        engine_divide_start,
+    input logic                                        engine_divide_busy
 );
 
   logic armed;
@@ -324,6 +326,18 @@ module mrc_fit_checker
         xi2_bound
     );
 
+  // The count divider is exact only for counts of 1 to 31, and it takes one
+  // divide at a time here.
+  a_engine_divide_count :
+  assert property (@(posedge clk) disable iff (!armed)
+      engine_divide_start |-> engine_count >= 5'd1 && engine_count <= 5'd16 && !engine_divide_busy)
+  else
+    $error(
+        "mrc_fit_checker: divide by the entry count started with count %0d, busy %0b",
+        engine_count,
+        engine_divide_busy
+    );
+
   assign level_write = fit_ctx_req_valid && fit_ctx_req.write && fit_ctx_req.bank == BANK_LEVEL;
 
   a_level_writer :
@@ -418,5 +432,7 @@ bind mrc_fit mrc_fit_checker #(
     .log_offset_lookup        (u_engine.u_log.stage_q[2] || u_engine.u_log.stage_q[3]),
     .xi2_share                (regs_xi2_share),
     .engine_sum_s             (u_engine.sum_s_q),
-    .engine_count             (u_engine.count_q)
+    .engine_count             (u_engine.count_q),
+    .engine_divide_start      (u_engine.divide_start),
+    .engine_divide_busy       (u_engine.divide_busy)
 );

@@ -1,9 +1,14 @@
-// Self-checking testbench of the FIFO, reset synchronizer and RAM wrappers.
+// Self-checking testbench of the FIFO, reset synchronizer, RAM wrappers and count divider.
 `timescale 1ns / 1ps
 module mrc_leaf_tb;
 
   localparam time CLOCK_PERIOD = 10ns;
   localparam int unsigned TRAFFIC_CYCLES = 20000;
+  localparam int unsigned DIVIDEND_W = 30;
+  localparam int unsigned DIVISOR_W = 5;
+  localparam int unsigned DIVIDE_LATENCY = 3;
+  localparam int unsigned DIVIDE_EDGE_VALUES = 128;
+  localparam int unsigned DIVIDE_RANDOM = 30000;
 
   logic clk;
   logic rst_n;
@@ -134,6 +139,91 @@ module mrc_leaf_tb;
       .rst_sync_n (sync_rst_n)
   );
 
+  // COUNT DIVIDER
+  logic divide_start;
+  logic [DIVIDEND_W-1:0] divide_dividend;
+  logic [DIVISOR_W-1:0] divide_divisor;
+  logic divide_busy;
+  logic [DIVIDEND_W-1:0] divide_quotient;
+
+  mrc_div_count #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (DIVISOR_W)
+  ) u_div_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (divide_start),
+      .start_dividend(divide_dividend),
+      .start_divisor (divide_divisor),
+      .busy          (divide_busy),
+      .quotient      (divide_quotient)
+  );
+
+  // Results are checked at the falling edge against integer division. Each
+  // start's quotient is due DIVIDE_LATENCY rising edges after the start is
+  // sampled, and a quotient must hold until the next one is due.
+  bit divide_due[DIVIDE_LATENCY+1];
+  logic [DIVIDEND_W-1:0] divide_expected[DIVIDE_LATENCY+1];
+  bit divide_active;
+  bit divide_result_seen;
+  logic [DIVIDEND_W-1:0] divide_quotient_last;
+  int unsigned divide_checks;
+  int unsigned divide_hold_checks;
+  int unsigned divide_errors;
+
+  function automatic logic [DIVIDEND_W-1:0] divide_reference(input longint unsigned dividend,
+                                                             input longint unsigned divisor);
+    if (divisor == 0) begin
+      return '1;
+    end
+    return DIVIDEND_W'(dividend / divisor);
+  endfunction
+
+  always @(negedge clk) begin
+    if (divide_due[DIVIDE_LATENCY]) begin
+      divide_checks++;
+      if (divide_quotient !== divide_expected[DIVIDE_LATENCY]) begin
+        divide_errors++;
+        $error("div_count: quotient %0d, expected %0d", divide_quotient,
+               divide_expected[DIVIDE_LATENCY]);
+      end
+      divide_result_seen = 1'b1;
+    end else if (divide_result_seen) begin
+      divide_hold_checks++;
+      if (divide_quotient !== divide_quotient_last) begin
+        divide_errors++;
+        $error("div_count: quotient changed to %0d with no result due", divide_quotient);
+      end
+    end
+    if (divide_active && divide_busy !== (divide_due[1] || divide_due[2])) begin
+      divide_errors++;
+      $error("div_count: busy %b with starts in flight %b %b", divide_busy, divide_due[1],
+             divide_due[2]);
+    end
+    divide_quotient_last = divide_quotient;
+
+    for (int unsigned stage = DIVIDE_LATENCY; stage > 1; stage--) begin
+      divide_due[stage]      = divide_due[stage-1];
+      divide_expected[stage] = divide_expected[stage-1];
+    end
+    divide_due[1]      = divide_active && (divide_start === 1'b1);
+    divide_expected[1] = divide_reference(longint'(divide_dividend), longint'(divide_divisor));
+  end
+
+  task automatic divide_issue(input longint unsigned dividend, input int unsigned divisor,
+                              input int unsigned gap);
+    divide_start    = 1'b1;
+    divide_dividend = DIVIDEND_W'(dividend);
+    divide_divisor  = DIVISOR_W'(divisor);
+    @(posedge clk);
+    #1;
+    divide_start = 1'b0;
+    repeat (gap) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
   // CHECKS
   task automatic expect_true(input bit condition, input string message);
     if (!condition) begin
@@ -230,11 +320,58 @@ module mrc_leaf_tb;
     end
   endtask
 
+  // COUNT DIVIDER TEST
+  // Every divisor takes its smallest and largest dividends and the dividends
+  // on either side of large multiples, where the reciprocal's error is
+  // largest, then random pairs arrive back to back or with gaps.
+  task automatic run_div_count();
+    longint unsigned top;
+    longint unsigned multiple;
+    int unsigned planned;
+    top = longint'(1) << DIVIDEND_W;
+    planned = 0;
+    @(posedge clk);
+    #1;
+    divide_active = 1'b1;
+    for (int unsigned divisor = 0; divisor < 2 ** DIVISOR_W; divisor++) begin
+      for (int unsigned index = 0; index < DIVIDE_EDGE_VALUES; index++) begin
+        divide_issue(index, divisor, 0);
+        divide_issue(top - 1 - index, divisor, 0);
+        planned += 2;
+        if (divisor != 0) begin
+          multiple = (((top - 1) / divisor) - index) * divisor;
+          divide_issue(multiple + divisor - 1, divisor, 0);
+          divide_issue(multiple, divisor, index % 3);
+          planned += 2;
+        end
+      end
+    end
+    for (int unsigned trial = 0; trial < DIVIDE_RANDOM; trial++) begin
+      divide_issue({$urandom, $urandom} % top, $urandom % (2 ** DIVISOR_W),
+                   ($urandom % 4 == 0) ? $urandom % 4 : 0);
+      planned++;
+    end
+    repeat (DIVIDE_LATENCY + 2) @(posedge clk);
+    $display("div_count: %0d quotients and %0d held quotients checked", divide_checks,
+             divide_hold_checks);
+    errors += divide_errors;
+    expect_true(divide_checks == planned, "div_count: a start gave no result");
+    expect_true(divide_hold_checks > 1000, "div_count: too few held quotients checked");
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
     fifo_active = 1'b0;
     ram_active = 1'b0;
+    divide_start = 1'b0;
+    divide_dividend = '0;
+    divide_divisor = '0;
+    divide_checks = 0;
+    divide_hold_checks = 0;
+    divide_errors = 0;
+    divide_active = 1'b0;
+    divide_result_seen = 1'b0;
     rst_n = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "";
@@ -246,6 +383,7 @@ module mrc_leaf_tb;
       "fifo": run_fifo();
       "ram": run_ram();
       "reset_sync": run_reset_sync();
+      "div_count": run_div_count();
       default: begin
         $error("unknown test '%s'", test_name);
         errors++;

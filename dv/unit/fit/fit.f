@@ -15,6 +15,8 @@ rtl/mrc_fit_buffer.sv
 rtl/mrc_fit_log.sv
 rtl/mrc_fit_engine.sv
 dv/macros/fakeregfile_128x64.sv
+dv/checkers/mrc_checker_arm.sv
+dv/checkers/mrc_div_count_checker.sv
 dv/unit/fit/mrc_fit_golden_pkg.sv
 dv/unit/fit/mrc_fit_real_pkg.sv
 dv/unit/fit/mrc_fit_tb.sv
