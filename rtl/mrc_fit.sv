@@ -70,8 +70,13 @@ module mrc_fit
   } fit_state_e;
 
   typedef enum logic [1:0] {
+    STAGE_IDLE,
+    STAGE_FIT,
+    STAGE_HOLD
+  } engine_stage_e;
+
+  typedef enum logic [1:0] {
     BACK_IDLE,
-    BACK_FIT,
     BACK_WRITE_LEVEL,
     BACK_HANDOFF
   } back_state_e;
@@ -125,7 +130,10 @@ module mrc_fit
   logic [4:0] filled_q;
   logic front_half_q;
   logic hist_write;
-  logic transfer;
+  logic fit_job;
+  logic engine_enter;
+  logic back_enter;
+  logic front_leave;
 
   // verilator lint_off UNUSEDSIGNAL
   // Each context word is read for a few of its fields only.
@@ -165,7 +173,16 @@ module mrc_fit
   logic engine_offset_valid;
   logic signed [XOFF_W-1:0] engine_offset;
 
-  // Back end: fit, level write and hand-off, one job behind the front end
+  // Engine stage: the job of the fit, and its result until the back stage is free
+  engine_stage_e engine_stage_q;
+  mrc_job_t engine_job_q;
+  logic [LEVEL_W-1:0] engine_level_q;
+  mrc_level_t engine_word_q;
+  mrc_job_t engine_result_job;
+  mrc_level_t engine_result_word;
+  logic engine_leave;
+
+  // Back stage: level write and hand-off
   back_state_e back_state_q;
   mrc_job_t back_job_q;
   logic [LEVEL_W-1:0] back_level_q;
@@ -205,7 +222,7 @@ module mrc_fit
   assign pick_take = pick_valid && (state_q == FIT_IDLE);
 
   // JOB SEQUENCE
-  // The level write of the back end takes the ctx slot when both want it.
+  // The level write of the back stage takes the ctx slot when both want it.
   assign slot_next = (ctx_phase == PHASE_ALLOC);
   assign back_write = (back_state_q == BACK_WRITE_LEVEL);
   assign front_slot = slot_next && !back_write;
@@ -220,7 +237,14 @@ module mrc_fit
 
   assign hist_reads_done = (hist_index_q == older_q);
   assign hist_write = front_slot && (state_q == FIT_WRITE_HIST) && !average_busy;
-  assign transfer = (state_q == FIT_QUEUE) && (back_state_q == BACK_IDLE);
+
+  // A job with no fit goes straight to the back stage, but only behind an
+  // empty engine stage, so that jobs reach mrc_alloc in queue order.
+  assign fit_job = sum_usable_q && (job_q.kind == JOB_FRAME);
+  assign engine_enter = (state_q == FIT_QUEUE) && fit_job && (engine_stage_q == STAGE_IDLE);
+  assign back_enter = (state_q == FIT_QUEUE) && !fit_job && (engine_stage_q == STAGE_IDLE) &&
+                      (back_state_q == BACK_IDLE);
+  assign front_leave = engine_enter || back_enter;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,7 +313,7 @@ module mrc_fit
           end
         end
         FIT_QUEUE: begin
-          if (transfer) begin
+          if (front_leave) begin
             state_q <= FIT_IDLE;
           end
         end
@@ -470,16 +494,18 @@ module mrc_fit
     end
   end
 
+  // The halves alternate per fitted job, so the front end always fills the
+  // half that the engine stage's job does not read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_half_q <= 1'b0;
-    end else if (transfer && sum_usable_q && job_q.kind == JOB_FRAME) begin
+    end else if (engine_enter) begin
       front_half_q <= !front_half_q;
     end
   end
 
   // MODEL FIT
-  assign engine_start = transfer && sum_usable_q && (job_q.kind == JOB_FRAME);
+  assign engine_start = engine_enter;
 
   mrc_fit_engine #(
       .FIT_S_W(FIT_S_W),
@@ -513,22 +539,77 @@ module mrc_fit
       .done_offset      (engine_offset)
   );
 
-  // BACK END
+  // ENGINE STAGE
+  // The engine clears its result flags once idle, so a result that cannot
+  // move on at once is kept in the stage's own registers.
+  assign engine_leave = ((engine_stage_q == STAGE_FIT && engine_done) ||
+                         engine_stage_q == STAGE_HOLD) && (back_state_q == BACK_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_stage_q <= STAGE_IDLE;
+    end else begin
+      case (engine_stage_q)
+        STAGE_IDLE: begin
+          if (engine_enter) begin
+            engine_stage_q <= STAGE_FIT;
+          end
+        end
+        STAGE_FIT: begin
+          if (engine_leave) begin
+            engine_stage_q <= STAGE_IDLE;
+          end else if (engine_done) begin
+            engine_stage_q <= STAGE_HOLD;
+          end
+        end
+        STAGE_HOLD: begin
+          if (engine_leave) begin
+            engine_stage_q <= STAGE_IDLE;
+          end
+        end
+        default: begin
+          engine_stage_q <= STAGE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    engine_result_job  = engine_job_q;
+    engine_result_word = engine_word_q;
+    if (engine_done) begin
+      engine_result_word.model    = engine_model;
+      engine_result_word.fits     = engine_fits;
+      engine_result_word.mad_pred = engine_mad_pred;
+      engine_result_word.vod_pred = engine_vod_pred;
+      engine_result_job.xoff_valid = engine_offset_valid;
+      engine_result_job.xoff       = engine_offset;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_enter) begin
+      engine_job_q      <= job_q;
+      engine_job_q.bits <= frame_bits_q;
+      engine_level_q    <= level_q;
+      engine_word_q     <= level_update;
+    end else if (engine_done) begin
+      engine_job_q  <= engine_result_job;
+      engine_word_q <= engine_result_word;
+    end
+  end
+
+  // BACK STAGE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       back_state_q <= BACK_IDLE;
     end else begin
       case (back_state_q)
         BACK_IDLE: begin
-          if (engine_start) begin
-            back_state_q <= BACK_FIT;
-          end else if (transfer) begin
-            back_state_q <= BACK_HANDOFF;
-          end
-        end
-        BACK_FIT: begin
-          if (engine_done) begin
+          if (engine_leave) begin
             back_state_q <= BACK_WRITE_LEVEL;
+          end else if (back_enter) begin
+            back_state_q <= BACK_HANDOFF;
           end
         end
         BACK_WRITE_LEVEL: begin
@@ -548,19 +629,15 @@ module mrc_fit
     end
   end
 
+  // A job with no fit writes no level word, so only its descriptor is kept.
   always_ff @(posedge clk) begin
-    if (transfer) begin
+    if (engine_leave) begin
+      back_job_q   <= engine_result_job;
+      back_level_q <= engine_level_q;
+      back_word_q  <= engine_result_word;
+    end else if (back_enter) begin
       back_job_q      <= job_q;
       back_job_q.bits <= (job_q.kind == JOB_FRAME) ? frame_bits_q : '0;
-      back_level_q    <= level_q;
-      back_word_q     <= level_update;
-    end else if (engine_done) begin
-      back_word_q.model     <= engine_model;
-      back_word_q.fits      <= engine_fits;
-      back_word_q.mad_pred  <= engine_mad_pred;
-      back_word_q.vod_pred  <= engine_vod_pred;
-      back_job_q.xoff_valid <= engine_offset_valid;
-      back_job_q.xoff       <= engine_offset;
     end
   end
 

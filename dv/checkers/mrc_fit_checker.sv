@@ -1,4 +1,4 @@
-// Job queue order, busy flag and hand-off checks bound into mrc_fit.
+// Job queue order, stage, busy flag and hand-off checks bound into mrc_fit.
 module mrc_fit_checker
   import mrc_pkg::*;
 #(
@@ -30,7 +30,16 @@ module mrc_fit_checker
     input logic                                        job_drop,
     input logic         [   STREAM_W-1:0]              job_stream,
     input logic         [            7:0]              queue_fill,
+    input logic                                        engine_stage_busy,
+    input logic                                        engine_leave,
     input logic                                        back_busy,
+    input logic                                        back_enter,
+    input logic         [   STREAM_W-1:0]              back_enter_stream,
+    input logic                                        handoff_load,
+    input logic                                        fill_valid,
+    input logic                                        fill_half,
+    input logic                                        engine_half,
+    input mrc_model_t                                  engine_start_model,
     input logic                                        engine_start,
     input logic                                        engine_busy,
     input logic                                        engine_done,
@@ -48,7 +57,8 @@ module mrc_fit_checker
     input logic         [           27:0]              engine_sum_s,
     input logic         [            4:0]              engine_count,
     input logic                                        engine_divide_start,
-    input logic                                        engine_divide_busy
+    input logic                                        engine_divide_busy,
+    input logic         [           29:0]              engine_divide_dividend
 );
 
   logic armed;
@@ -100,10 +110,17 @@ module mrc_fit_checker
 
   // REFERENCE ORDER
   // Jobs leave either by hand-off or by drop. Only the front end drops, so a
-  // dropped job is behind the job waiting for alloc and the one in the back end.
+  // dropped job is behind the job waiting for alloc and those of the back and
+  // engine stages.
+  logic [STREAM_W-1:0] back_expected;
+  logic [STREAM_W-1:0] engine_expected;
+
   assign handoff_expected = order_q[order_head_q];
+  assign back_expected = order_q[order_head_q+ORDER_PTR_W'(fit_alloc_job_valid)];
+  assign engine_expected = order_q[order_head_q+ORDER_PTR_W'(fit_alloc_job_valid)+
+                                   ORDER_PTR_W'(back_busy)];
   assign drop_expected = order_q[order_head_q+ORDER_PTR_W'(fit_alloc_job_valid)+
-                                 ORDER_PTR_W'(back_busy)];
+                                 ORDER_PTR_W'(back_busy)+ORDER_PTR_W'(engine_stage_busy)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,6 +207,28 @@ module mrc_fit_checker
         fit_alloc_job.xoff
     );
 
+  // A job enters the back stage or the engine stage only when every job
+  // before it is further on.
+  a_back_in_order :
+  assert property (@(posedge clk) disable iff (!armed)
+      back_enter |-> back_enter_stream == back_expected)
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d entered the back stage, stream %0d is next in order",
+        back_enter_stream,
+        back_expected
+    );
+
+  a_engine_in_order :
+  assert property (@(posedge clk) disable iff (!armed)
+      engine_start |-> job_stream == engine_expected)
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d entered the engine stage, stream %0d is next in order",
+        job_stream,
+        engine_expected
+    );
+
   a_drop_is_stale :
   assert property (@(posedge clk) disable iff (!armed)
       job_drop |-> regs_stream_gen[job_stream] != expected_q[job_stream].gen)
@@ -235,6 +274,64 @@ module mrc_fit_checker
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!armed) 32'(queue_fill) <= NUM_STREAMS)
   else $error("mrc_fit_checker: %0d masks queued", queue_fill);
+
+  // STAGE OCCUPANCY
+  // Jobs are counted into and out of each stage from its own events, so a
+  // stage that took a second job or lost one shows as a count off 0 or 1.
+  int unsigned engine_jobs_in;
+  int unsigned back_jobs_in;
+  int unsigned output_jobs_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_jobs_in <= 0;
+      back_jobs_in   <= 0;
+      output_jobs_in <= 0;
+    end else begin
+      engine_jobs_in <= engine_jobs_in + int'(engine_start) - int'(engine_leave);
+      back_jobs_in   <= back_jobs_in + int'(back_enter) - int'(handoff_load);
+      output_jobs_in <= output_jobs_in + int'(handoff_load) - int'(handoff);
+    end
+  end
+
+  a_one_job_per_stage :
+  assert property (@(posedge clk) disable iff (!armed)
+      engine_jobs_in <= 1 && back_jobs_in <= 1 && output_jobs_in <= 1 &&
+      (engine_jobs_in == 1) == engine_stage_busy && (back_jobs_in == 1) == back_busy &&
+      (output_jobs_in == 1) == fit_alloc_job_valid)
+  else
+    $error(
+        "mrc_fit_checker: %0d jobs in the engine stage, %0d in the back stage, %0d for alloc",
+        engine_jobs_in,
+        back_jobs_in,
+        output_jobs_in
+    );
+
+  a_engine_done_of_stage :
+  assert property (@(posedge clk) disable iff (!armed)
+      engine_done |-> engine_stage_busy && engine_busy)
+  else $error("mrc_fit_checker: fit done with no job in the engine stage");
+
+  // BUFFER HALVES
+  // The front end never fills the half that the engine reads, and a job
+  // enters the engine stage on the half its front end filled.
+  logic fill_half_q;
+
+  always_ff @(posedge clk) begin
+    if (fill_valid) begin
+      fill_half_q <= fill_half;
+    end
+  end
+
+  a_fill_other_half :
+  assert property (@(posedge clk) disable iff (!armed)
+      fill_valid && engine_busy |-> fill_half != engine_half)
+  else $error("mrc_fit_checker: buffer half %0d filled while the engine reads it", fill_half);
+
+  a_engine_half_filled :
+  assert property (@(posedge clk) disable iff (!armed)
+      engine_start |=> engine_half == fill_half_q)
+  else $error("mrc_fit_checker: fit started on half %0d, the job filled the other", engine_half);
 
   // SHARED LOG2 TABLE
   a_log_table_shared :
@@ -297,11 +394,11 @@ module mrc_fit_checker
   else $error("mrc_fit_checker: fit started while the engine is busy");
 
   // A fit keeps the level's sigma when SD = 0, so a stored zero sigma must be
-  // the one the fit started from. The start model waits in back_word_q.
+  // the one the fit started from. The start model waits in the engine stage.
   a_engine_physical :
   assert property (@(posedge clk) disable iff (!armed)
       engine_done && engine_fitted |->
-          engine_model.sigma != '0 || mrc_fit.back_word_q.model.sigma == '0)
+          engine_model.sigma != '0 || engine_start_model.sigma == '0)
   else $error("mrc_fit_checker: fit computed and stored a zero sigma");
 
   // A stored model keeps sigma within 0.25 to 4.0 and xi2 within 0 to XMAX,
@@ -326,14 +423,17 @@ module mrc_fit_checker
         xi2_bound
     );
 
-  // The count divider is exact only for counts of 1 to 31, and it takes one
-  // divide at a time here.
+  // The count divider is exact only for counts of 1 to 31 and dividends
+  // below 2^30, and it takes one divide at a time here. A negative offset
+  // reaches it as a magnitude, and a large one is capped at 2^28.
   a_engine_divide_count :
   assert property (@(posedge clk) disable iff (!armed)
-      engine_divide_start |-> engine_count >= 5'd1 && engine_count <= 5'd16 && !engine_divide_busy)
+      engine_divide_start |-> engine_count >= 5'd1 && engine_count <= 5'd16 &&
+                              !engine_divide_busy && engine_divide_dividend <= 30'(1 << 28))
   else
     $error(
-        "mrc_fit_checker: divide by the entry count started with count %0d, busy %0b",
+        "mrc_fit_checker: divide of %0d by the entry count %0d started, busy %0b",
+        engine_divide_dividend,
         engine_count,
         engine_divide_busy
     );
@@ -343,7 +443,7 @@ module mrc_fit_checker
   a_level_writer :
   assert property (@(posedge clk) disable iff (!armed)
       level_write |-> back_level_write || start_level_write)
-  else $error("mrc_fit_checker: level word written outside the back end and stream start");
+  else $error("mrc_fit_checker: level word written outside the back stage and stream start");
 
   // The job takes its frame's level from the frame's own record, which job
   // f - 2 or the start wrote and job f has not yet replaced.
@@ -416,7 +516,16 @@ bind mrc_fit mrc_fit_checker #(
     .job_drop                 (job_drop),
     .job_stream               (job_q.stream),
     .queue_fill               (queue_fill),
+    .engine_stage_busy        (engine_stage_q != STAGE_IDLE),
+    .engine_leave             (engine_leave),
     .back_busy                (back_state_q != BACK_IDLE),
+    .back_enter               (engine_leave || back_enter),
+    .back_enter_stream        (engine_leave ? engine_job_q.stream : job_q.stream),
+    .handoff_load             (handoff_load),
+    .fill_valid               (fill_valid),
+    .fill_half                (fill_addr[4]),
+    .engine_half              (u_engine.half_q),
+    .engine_start_model       (engine_word_q.model),
     .engine_start             (engine_start),
     .engine_busy              (engine_busy),
     .engine_done              (engine_done),
@@ -434,5 +543,6 @@ bind mrc_fit mrc_fit_checker #(
     .engine_sum_s             (u_engine.sum_s_q),
     .engine_count             (u_engine.count_q),
     .engine_divide_start      (u_engine.divide_start),
-    .engine_divide_busy       (u_engine.divide_busy)
+    .engine_divide_busy       (u_engine.divide_busy),
+    .engine_divide_dividend   (u_engine.divide_dividend)
 );
