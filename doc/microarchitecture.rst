@@ -273,6 +273,58 @@ job to ``mrc_alloc`` (``fit_alloc_job_valid``, ``fit_alloc_job``,
 queueing until ``mrc_alloc`` finishes it (``alloc_fit_job_done_valid``,
 ``alloc_fit_job_done_stream``) or the job is dropped.
 
+We run each job through three stages of ``mrc_fit``, each holding at most
+one job:
+
+* The front end polls the ledger, reads the frame's record, its sum word and
+  the level word, then the older history entries of the level (up to 15),
+  forms the averages, writes the new history entry and fills the entries
+  into one half of the engine's two-half entry buffer. It takes the next job
+  from the queue in the cycle after its job leaves it.
+* The engine stage holds the job that ``mrc_fit_engine`` runs. At engine
+  done the job moves with its result (model, ``fits``, predictions and
+  offset) into the back stage if that is empty, and the next job that the
+  front end has finished enters the engine stage one cycle later. If the back
+  stage is still occupied, the result is kept in the engine stage and the
+  engine waits.
+* The back stage writes the level word in the next fit slot and then hands
+  the job to ``mrc_alloc`` through a one-job output register.
+
+A job that runs no fit (a start job, or a frame job whose sum word is
+unusable) goes from the front end straight into the back stage, but only
+when the engine stage and the back stage are both empty, so jobs reach
+``mrc_alloc`` in queue order. It writes no level word in the back stage. A
+start job writes the five level words of its stream from the front end.
+
+The buffer halves alternate per fitted job. The front end fills the half
+that the engine stage's job does not use, so the engine never reads a half
+while it is filled, and nothing after engine done reads the buffer. The
+engine clears its result flags once it is idle, which is why a held result
+is kept in registers of the engine stage and not in the engine. The level
+write of the back stage takes the fit slot when the front end also wants it.
+
+With full histories the engine run is the longest step of a job, and the
+engine starts again one cycle after it finishes, so jobs follow each other
+at about the pace of the engine or of ``mrc_alloc``, whichever is slower. A
+fitted job on a full history right behind a job that ran no fit, or only a
+short one, still runs its front end, engine and allocation nearly in series
+after that job leaves the front end. It can then finish more than 262
+cycles after the job before it, past the job time that the interface
+specification allows (section Timeout and guard).
+
+Both divides by the entry count n (1 to 16) in the engine, ``floor(SS / n)``
+and the x of the linear step, use ``mrc_div_count``. It forms
+``floor(x / n)`` as ``(x * m_n) >> 35`` with ``m_n = ceil(2^35 / n)`` from a
+constant table. This is exact for every x below 2^30 and every n from 1 to
+31, because ``x * (m_n * n - 2^35)`` stays below 2^35. The operands and
+``m_n`` are registered in the first cycle, four 15 x 18 partial products in
+the second, and their sum is shifted in the third, so the quotient is ready
+three cycles after the start. A count of 0 gives all ones, which the engine
+never uses. The dividend of x is the magnitude of ``SS - P + floor(n / 2)``
+(plus n - 1 when that is negative), capped at 2^28, so it stays in the
+exact range, and the tie rule of x tests divisibility by multiplying the
+quotient by n.
+
 A job is queued in the cycle after its frame end or start was taken and
 carries the stream's generation of the cycle it was taken in, which the fit
 reads from ``regs_stream_gen_prev``. A flush taken in the same cycle as a frame
@@ -284,6 +336,9 @@ flushed stream's job never waits for its frame. A dropped job behind the head
 still holds ``fit_regs_job_busy[s]``, and with it the stream's FLUSHING state,
 until it reaches the head. When ``FB_TIMEOUT`` plus 64 job times is at most
 ``GUARD_CYCLES``, as the interface asks, that happens before the guard ends.
+A job that goes stale after it has left the front end is not dropped. It
+runs through the engine and back stages and ``mrc_alloc`` like any other, and
+the restart's start work later writes over what it left in the context.
 
 ``mrc_alloc`` prepares records. A start job reads the stream's shadow word
 from ``mrc_regs`` (``alloc_regs_shadow_*``), writes the stream word, records 0
@@ -375,9 +430,9 @@ step:
 * The near-singular threshold ``(SZ * SZ) >> k`` is taken from the square of
   SZ that DET already needs, in the same stage as DET and NUM.
 * XMAX needs ``floor(SS / n)``. SS is the same for every sigma, so the
-  engine's divider forms it once per job, starting with the products of the
-  first step and running while that step's ratios do. The xi2 divide of a
-  later step waits for it, and so does a first step that holds xi2.
+  engine's divider forms it once per job, starting in the multiply state of
+  the first step. The xi2 divide of a later step waits for it, and so does a
+  first step that holds xi2.
 * A step that holds xi2, or whose x falls outside 0 to XMAX, takes three
   more states (n * xi2, X = SS - n * xi2 and the test X > 0) and then the
   ratio pair X / SZ and SZ / X from the shared ratio unit.
@@ -408,9 +463,8 @@ the limits again equals the clamp to the step and then to the limits,
 whatever the two intervals. Only a QP from the model inversion writes its
 slot's ``qprev``, as ``qp_model`` tells ``mrc_alloc``.
 
-The job times with the limits in place and the fit rounded to nearest, from
-the reports of the fit testbench (``make test-bench-fit``) and of the checkers
-in ``make test-top``:
+The job times, from the reports of the fit testbench (``make test-bench-fit``)
+and of the checkers in ``make test-top``:
 
 .. list-table::
    :header-rows: 1
@@ -419,10 +473,10 @@ in ``make test-top``:
      - cycles
      - test
    * - longest fit engine run, start to done
-     - 204
+     - 178
      - ``fit`` of ``make test-bench-fit``, seeds 1 and 2
-   * - longest fit engine run, start to done
-     - 182
+   * - fit engine run, mean and longest
+     - 121 and 156
      - ``long_fit``
    * - ``mrc_alloc`` frame job, mean and longest
      - 129 and 164
@@ -466,7 +520,7 @@ clients ever share a bank in one cycle.
      - 512 x 256
      - {stream, level}
      - fit
-     - alloc
+     - fit, alloc
      - 2 x fakeram7_256x256
    * - history
      - 5,120 x 78
