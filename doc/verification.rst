@@ -34,9 +34,10 @@ test thread never races the clock edge.
   each stream as soon as it may. Directed requests and frame ends can be
   placed in an exact cycle.
 * Statistics. MAD, VOD and P0 come from a hash of the seed, stream, frame and
-  block, with letterbox bars (rows of zero MAD and VOD and P0 of 255) and a
-  fade to black as options. Because no draw depends on the order of others, a
-  fault on one stream cannot change another stream's stimulus.
+  block, with letterbox bars (rows of zero MAD and VOD and P0 of 255), a
+  fade to black and the random walk of ``accuracy_small`` as options.
+  Because no draw depends on the order of others, a fault on one stream
+  cannot change another stream's stimulus.
 * Seed. Every draw of the testbench is a hash of the ``+seed`` plusarg: the
   statistics and plant noise with the stream, frame and block, and the
   response backpressure and reset noise with the clock edge. One list seed
@@ -50,7 +51,9 @@ test thread never races the clock edge.
   slots times the slot spacing). The bits follow
   S = xi1 * sqrt((sigma * sqrt(VOD) + sqrt(MAD)) / Q) + xi2 with
   Q = 2^((QP - 4) / 6). Sigma drifts within 0.85 to 1.15, xi1 within 102 to
-  154 and xi2 within 3 to 9 bits per block, and each block has 15% noise.
+  154 and xi2 within 3 to 9 bits per block along slow sines, and each block
+  has 15% noise. ``accuracy_small`` replaces the sines by a random walk and
+  sends each feedback a drawn 5 to 40 cycles after its response.
   A test can drop a feedback or every feedback of a stream, hold it until a
   chosen cycle, or inject feedback with a bogus tag or an unknown block,
   either in a free cycle or ahead of the port's scheduled feedback. The bits
@@ -270,6 +273,11 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        count), the drifting plant with 15% noise
      - error ratio and twin QP of the closed loop and the ``LOOP_CTRL``
        bounds on every record, see Closed-loop accuracy
+   * - ``accuracy_small``
+     - one stream on port 1 with N = 8, three runs from reset at G = 4, 8
+       and 16, 10 intra periods each, the random-walk plant, guard 480 and
+       timeout 400
+     - as ``accuracy``, see Small frames under Closed-loop accuracy
    * - ``loop_limits``
      - one stream at G = 4, two HGOPs per period, 32 blocks, weights I 8.0,
        P 2.0 and B 1.0, ``LOOP_CTRL`` at qp_step 2, fit_spread 2,
@@ -433,13 +441,16 @@ Closed-loop accuracy
 
 ``accuracy`` runs the loop on three streams, one per port, at G = 4, 8 and 16
 with 8, 4 and 2 HGOPs filling an intra period of 32 frames, N = 99 and 10
-intra periods each, from the drifting plant with 15% noise. It writes
-``LOOP_CTRL`` at its reset value (qp_step 16, target_spread 8). For every
-intra period it prints the error ratio of equation (58) and the bitrate
-deviation (see Readings of the specification), and the specification asks for
-a ratio of at most 0.08 in 90% of the intra periods at each G. Every served
-block's QP is compared with the model's real-valued twin, and the
-specification asks for a distance of at most 1 on 99% of them.
+intra periods each, from the plant of slow sinusoidal drift with 15% noise
+(Testbench). The requirement names no frame size, so ``accuracy_small``
+(Small frames) scores a plant of 8 blocks per frame in the same way.
+``accuracy`` writes ``LOOP_CTRL`` at its reset value (qp_step 16,
+target_spread 8). For every intra period it prints the error ratio of
+equation (58) and the bitrate deviation (see Readings of the
+specification), and the specification asks for a ratio of at most 0.08 in
+90% of the intra periods at each G. Every served block's QP is compared with
+the model's real-valued twin, and the specification asks for a distance of
+at most 1 on 99% of them.
 
 Every record is also checked against ``LOOP_CTRL``. The frame QP moves by at
 most ``qp_step`` from the previous model record of its slot (I frames apart
@@ -507,6 +518,106 @@ frame lists of the missed periods show two causes.
 This drift of sigma away from the plant resembles the ``recovery_loop`` known
 issue of the fit testbench (Unit testbenches), in which successive fits move
 along the sigma and xi1 valley instead of towards the plant.
+
+Small frames
+~~~~~~~~~~~~
+
+``accuracy_small`` runs stream 1 on port 1 three times from reset, at G = 4,
+8 and 16 with 8, 4 and 2 HGOPs per intra period of 32 frames, for 320 frames
+each. It writes the registers below, and every other register keeps its
+reset value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+   * - ``GUARD_CYCLES``
+     - 480
+   * - ``FB_TIMEOUT``
+     - 400
+   * - ``CFG0``
+     - port 1, resolution class 0, gop_log2 2, 3 or 4, qp_min 10, qp_max 51,
+       buf_step 2
+   * - ``CFG1``
+     - N = 8, hgops 8, 4 or 2
+   * - ``BITS_PER_FRAME``
+     - 880
+   * - ``BUF_SIZE``, ``BUF_INIT``
+     - 35,200 and 17,600
+   * - ``BUF_HIGH``, ``BUF_LOW``
+     - 0x7FFFFFFF and 0x80000000, so the buffer never clamps
+   * - ``WEIGHTS_A``, ``WEIGHTS_B``
+     - 0x10142030 and 0x0A0C (I 3.0, P 2.0, B1 1.25, B2 1.0, B3 0.75, B4
+       0.625)
+   * - ``ERROR_ENABLE``
+     - 0x3FF
+
+The plant keeps the model's form but replaces the sines by a random walk.
+Each step below multiplies by 1 + k n, with n a standard normal draw (Box and
+Muller on two hash draws) and k the step.
+
+* A MAD base b starts at 90 in the units of ``mad`` (1/16) and steps by 3%
+  per frame, held within 20 to 400.
+* Each block's ``mad`` is b times a uniform draw from 0.7 to 1.3, its ``vod``
+  is 1.2 b^2 / 16 times another such draw, and ``p0`` is uniform over 0 to
+  255.
+* xi1, sigma and xi2 start at 120, 1.0 and 5 bits per block and step by 2%
+  per frame each, sigma held within 0.5 to 2.
+* S = xi1 * sqrt((sigma * sqrt(VOD) + sqrt(MAD)) / Q) + xi2 with MAD and VOD
+  in their real units, times 1 + 0.15 n with n drawn per block.
+
+Requests go out back to back with at most 8 unanswered, so every request of
+a frame can be in flight, and each feedback follows its response by 5 to 40
+cycles, drawn per block. The periods, the twin and the ``LOOP_CTRL`` bounds
+are scored as in ``accuracy``.
+
+This guard and timeout break the rule of Timeout and guard (Minnow-RC
+interface specification), and a frame job can end after the guard. The
+block then ignores the frame end, as the specification allows, while the
+model assumes that every job ends within the guard. The test therefore holds
+each frame end until ``JOB_TIME`` shows that the previous job has finished,
+and logs how many frame ends were held.
+
+The figures below are from ``make test-top`` with the list seed 36. The step
+column gives the I frames first and then the levels from 0 up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - G
+     - periods within 0.08
+     - missed periods (error ratio)
+     - largest frame-QP step
+     - largest target spread per level
+     - frame ends held
+   * - 4
+     - 6 of 10
+     - 0 (0.082), 5 (0.082), 8 (0.100), 9 (0.081)
+     - 4, 4, 6, 10
+     - 1.00, 1.00, 1.80
+     - 27 of 319
+   * - 8
+     - 6 of 10
+     - 0 (0.105), 3 (0.084), 6 (0.082), 8 (0.110)
+     - 0, 4, 6, 13, 16
+     - 1.00, 1.00, 2.05, 2.91
+     - 15 of 319
+   * - 16
+     - 0 of 10
+     - all, 0.093 to 0.169
+     - 0, 0, 8, 13, 16, 16
+     - 1.00, 1.00, 1.79, 2.43, 3.00
+     - 19 of 319
+
+In all, 12 of 30 intra periods (40.0%) are within 0.08, so the target is not
+met on this plant, and ``accuracy_small`` is listed as a known issue. Every
+period's bits lie within 3.7% of 32 times ``BITS_PER_FRAME``. The QP is
+within 1 of the twin on all 7,680 blocks, and the step and target bounds held
+on every checked record. A held frame end went out at most 32 cycles after
+the guard. With seeds 1 to 5 the same target gave 4 to 8, 1 to 6 and 0 to 2
+periods within 0.08 at G = 4, 8 and 16, and missed periods of 0.081 to
+0.286.
 
 Unit testbenches
 ----------------
@@ -641,6 +752,8 @@ Not yet checked
 
 * ``accuracy`` does not reach the error ratio at G = 16 (Closed-loop
   accuracy) and is listed in ``dv/tests/known_issues``.
+* ``accuracy_small`` does not reach the error ratio at any G on frames of 8
+  blocks (Small frames) and is listed in ``dv/tests/known_issues``.
 * Successive fits from a stale sigma do not converge (``recovery_loop`` in
   ``dv/unit/fit/known_issues``).
 * Feedback sent before its response has left is not checked, because the

@@ -102,6 +102,15 @@ module tb;
   int guard_cycles = 30000;
   int fb_timeout_cycles = 13000;
   real plant_noise = 0.15;
+  int fb_delay_min;  // feedback after its response, or after acceptance while fb_delay_max is 0
+  int fb_delay_max;
+
+  // RANDOM-WALK PLANT
+  bit walk_plant;
+  real walk_base[NUM_STREAMS][int];  // MAD base per frame, u12.4 code
+  real walk_xi1[NUM_STREAMS][int];
+  real walk_sigma[NUM_STREAMS][int];
+  real walk_xi2[NUM_STREAMS][int];
 
   // PORT STATE
   int port_spacing[NUM_PORTS];
@@ -144,6 +153,7 @@ module tb;
   bit stream_feedback_lost[NUM_STREAMS];  // every feedback of the stream is dropped
   bit one_request_per_stream;  // a stream sends again only once its request is answered
   int stream_fb_bits[NUM_STREAMS];  // bits of every feedback of the stream, or -1 for the plant
+  int stream_request_limit;  // unanswered requests a stream may have, 0 for no limit
   longint qp_log[NUM_STREAMS][$];
 
   typedef struct {
@@ -285,6 +295,7 @@ module tb;
       "commit_load": fork test_commit_load(); join
       "commit_sensitivity": fork test_commit_sensitivity(); join
       "accuracy": fork test_accuracy(); join
+      "accuracy_small": fork test_accuracy_small(); join
       "loop_limits": fork test_loop_limits(); join
       "timeout_edges": fork test_timeout_edges(); join
       "commit_structure": fork test_commit_structure(); join

@@ -215,6 +215,7 @@ function automatic void observe_response(int p, longint ended);
   block_item item;
   mrc_rsp_t rsp;
   int latency;
+  int delay;
   if (mrc_pipe_rsp_valid[p] && head_valid_cycle[p] < 0) head_valid_cycle[p] = ended;
   if (!(mrc_pipe_rsp_valid[p] && pipe_mrc_rsp_ready[p])) return;
   rsp = mrc_pipe_rsp[p];
@@ -244,6 +245,11 @@ function automatic void observe_response(int p, longint ended);
   item.responded = 1'b1;
   item.tag = int'(rsp.tag);
   item.rsp_qp = int'(rsp.qp);
+  if (fb_delay_max > 0) begin
+    delay = fb_delay_max - fb_delay_min + 1;
+    delay = fb_delay_min + $rtoi(draw(item.stream, item.frame, item.block, 25) * delay);
+    item.fb_due = ended + delay;
+  end
   mrcm_response(p, item.id, item.tag);
   if (twin_check && item.exp_status <= STATUS_CLAMPED) compare_twin(item);
   stream_outstanding[item.stream]--;
@@ -297,6 +303,7 @@ function automatic block_item next_scheduled(int p);
     s = (port_next_stream[p] + k) % NUM_STREAMS;
     if (!stream_ready_to_send(s, p)) continue;
     if (one_request_per_stream && stream_outstanding[s] > 0) continue;
+    if (stream_request_limit > 0 && stream_outstanding[s] >= stream_request_limit) continue;
     item = new();
     item.port = p;
     item.stream = s;

@@ -22,10 +22,56 @@ function automatic int unsigned edge_draw(int salt, int index);
   return mix32(mix32(mix32(tb_seed, salt), 32'(total_edges)), index);
 endfunction
 
+// Box-Muller on two draws. The first is turned into (0, 1] to keep the logarithm finite.
+function automatic real normal_draw(int stream, int frame, int block, int salt);
+  real radius;
+  radius = $sqrt(-2.0 * $ln(1.0 - draw(stream, frame, block, salt)));
+  return radius * $cos(2.0 * 3.141592653589793 * draw(stream, frame, block, salt + 1));
+endfunction
+
 function automatic int clamp_int(real value, int high);
   if (value <= 0.0) return 0;
   if (value >= real'(high)) return high;
   return int'($floor(value + 0.5));
+endfunction
+
+function automatic real clamp_real(real value, real low, real high);
+  if (value < low) return low;
+  if (value > high) return high;
+  return value;
+endfunction
+
+// RANDOM-WALK PLANT
+// Each frame's state is a step from the previous frame's, held within its limits, so the walk
+// of a stream is laid out for all its frames before its traffic starts.
+function automatic void prepare_walk(int s, int frames);
+  walk_base[s].delete();
+  walk_xi1[s].delete();
+  walk_sigma[s].delete();
+  walk_xi2[s].delete();
+  walk_base[s][0] = 90.0;
+  walk_xi1[s][0] = 120.0;
+  walk_sigma[s][0] = 1.0;
+  walk_xi2[s][0] = 5.0;
+  for (int f = 1; f < frames; f++) begin
+    walk_base[s][f] = clamp_real(walk_base[s][f - 1] * (1.0 + 0.03 * normal_draw(s, f, 0, 41)),
+                                 20.0, 400.0);
+    walk_xi1[s][f] = walk_xi1[s][f - 1] * (1.0 + 0.02 * normal_draw(s, f, 0, 43));
+    walk_sigma[s][f] = clamp_real(walk_sigma[s][f - 1] * (1.0 + 0.02 * normal_draw(s, f, 0, 45)),
+                                  0.5, 2.0);
+    walk_xi2[s][f] = walk_xi2[s][f - 1] * (1.0 + 0.02 * normal_draw(s, f, 0, 47));
+  end
+endfunction
+
+// MAD and VOD codes scatter by 0.7 to 1.3 around the frame's base, and P0 is uniform.
+function automatic void walk_stats(input int stream, input int frame, input int block,
+                                   output int mad, output int vod, output int p0);
+  real base;
+  base = walk_base[stream][frame];
+  mad = clamp_int(base * (0.7 + 0.6 * draw(stream, frame, block, 14)), 16'hFFFF);
+  vod = clamp_int(1.2 * base * base / 16.0 * (0.7 + 0.6 * draw(stream, frame, block, 15)),
+                  24'hFFFFFF);
+  p0 = $rtoi(256.0 * draw(stream, frame, block, 16));
 endfunction
 
 function automatic void make_stats(input int stream, input int frame, input int block,
@@ -38,6 +84,11 @@ function automatic void make_stats(input int stream, input int frame, input int 
   int rows;
   int row;
   int still;
+
+  if (walk_plant) begin
+    walk_stats(stream, frame, block, mad, vod, p0);
+    return;
+  end
 
   still = stream_pattern[stream] == PATTERN_STILL;
   texture = 2.0 + 10.0 * draw(stream, 0, 0, 11);
@@ -66,8 +117,8 @@ function automatic void make_stats(input int stream, input int frame, input int 
 endfunction
 
 // ENTROPY-CODER PLANT
-// Bits follow the model's form with slowly drifting sigma, xi1 and xi2 and a 15% Gaussian-like
-// noise per block.
+// Bits follow the model's form with 15% noise per block. Sigma, xi1 and xi2 drift slowly along
+// sines with a Gaussian-like noise, or follow the random walk with a normal noise.
 function automatic int plant_bits(block_item item, int qp);
   real q_step;
   real sigma;
@@ -85,14 +136,21 @@ function automatic int plant_bits(block_item item, int qp);
   f = item.frame;
   v = item.block;
   q_step = $pow(2.0, (real'(qp) - 4.0) / 6.0);
-  sigma = 1.0 + 0.15 * $sin(0.3 * f + 0.9 * s);
-  xi1 = 128.0 * (1.0 + 0.2 * $sin(0.2 * f + 0.5 * s));
-  xi2 = 6.0 * (1.0 + 0.5 * $sin(0.1 * f + s));
+  if (walk_plant) begin
+    sigma = walk_sigma[s][f];
+    xi1 = walk_xi1[s][f];
+    xi2 = walk_xi2[s][f];
+    noise = normal_draw(s, f, v, 21);
+  end else begin
+    sigma = 1.0 + 0.15 * $sin(0.3 * f + 0.9 * s);
+    xi1 = 128.0 * (1.0 + 0.2 * $sin(0.2 * f + 0.5 * s));
+    xi2 = 6.0 * (1.0 + 0.5 * $sin(0.1 * f + s));
+    noise = (draw(s, f, v, 21) + draw(s, f, v, 22) + draw(s, f, v, 23) + draw(s, f, v, 24) - 2.0)
+            * $sqrt(3.0);
+  end
   mad_real = real'(item.mad) / 16.0;
   vod_real = real'(item.vod) / 16.0;
   bits = xi1 * $sqrt((sigma * $sqrt(vod_real) + $sqrt(mad_real)) / q_step) + xi2;
-  noise = (draw(s, f, v, 21) + draw(s, f, v, 22) + draw(s, f, v, 23) + draw(s, f, v, 24) - 2.0)
-          * $sqrt(3.0);
   bits = bits * (1.0 + plant_noise * noise);
   return clamp_int(bits, (1 << BITS_W) - 1);
 endfunction

@@ -309,26 +309,91 @@ function automatic void show_period(int s, int first);
   end
 endfunction
 
-task automatic test_accuracy();
-  int periods;
-  int frames;
-  int rate;
+// Scores the intra periods of one stream and checks its records against LOOP_CTRL. Returns the
+// periods within the error ratio.
+function automatic int score_periods(int s, int periods, int gop_log2, int blocks, int rate,
+                                     string label);
   int passing;
-  int total;
-  int total_passing;
   longint spent;
   longint target_sum;
   longint error_sum;
   bit complete;
   real ratio;
   real deviation;
-  real twin_share;
   int step[6];
   real spread[5];
   int forced;
   int after_forced;
   int clear[$];
   string line;
+
+  passing = 0;
+  for (int k = 0; k < periods; k++) begin
+    spent = 0;
+    target_sum = 0;
+    error_sum = 0;
+    complete = 1'b1;
+    for (int f = k * ACCURACY_PERIOD; f < (k + 1) * ACCURACY_PERIOD; f++) begin
+      if (!frame_records[s].exists(f) || !frame_bits[s].exists(f)) begin
+        complete = 1'b0;
+        continue;
+      end
+      spent += frame_bits[s][f];
+      target_sum += frame_records[s][f].target;
+      error_sum += frame_bits[s][f] > frame_records[s][f].target ?
+          frame_bits[s][f] - frame_records[s][f].target :
+          frame_records[s][f].target - frame_bits[s][f];
+    end
+    ratio = target_sum > 0 ? real'(error_sum) / real'(target_sum) : 1.0;
+    deviation = real'(spent) / (real'(rate) * ACCURACY_PERIOD) - 1.0;
+    if (deviation < 0.0) deviation = -deviation;
+    $display("%s intra period %0d: error ratio %0.3f, bitrate deviation %0.3f", label, k, ratio,
+             deviation);
+    if (!complete) begin
+      note_mismatch($sformatf("stream %0d intra period %0d lacks a record or the bits of a frame",
+                              s, k));
+    end else if (ratio <= ACCURACY_RATIO) begin
+      passing++;
+      continue;
+    end
+    $display("intra period %0d of stream %0d (%s) missed:", k, s, label);
+    show_period(s, k * ACCURACY_PERIOD);
+  end
+  $display("accuracy at %s: %0d of %0d intra periods within %0.2f", label, passing, periods,
+           ACCURACY_RATIO);
+
+  check_loop_limits(s, ACCURACY_PERIOD * periods, 1 << gop_log2, ACCURACY_PERIOD, blocks,
+                    ACCURACY_QP_STEP, ACCURACY_TARGET_SPREAD, clear, step, spread, forced,
+                    after_forced);
+  line = $sformatf(" I %0d,", step[5]);
+  for (int l = 0; l <= gop_log2; l++) line = {line, $sformatf(" %0d", step[l])};
+  line = {line, ", target spread per level"};
+  for (int l = 0; l <= gop_log2; l++) line = {line, $sformatf(" %0.2f", spread[l])};
+  $display("%s: largest frame-QP step per level%s", label, line);
+  if (real'(passing) < ACCURACY_PERIODS * periods) begin
+    note_mismatch($sformatf("%s: %0d of %0d intra periods within the error ratio, the specification asks 90%%",
+                            label, passing, periods));
+  end
+  return passing;
+endfunction
+
+function automatic void score_twin(int total_passing, int total);
+  real twin_share;
+  twin_share = twin_compared == 0 ? 0.0 : 1.0 - real'(twin_outside) / real'(twin_compared);
+  $display("accuracy: %0d of %0d intra periods within %0.2f (%0.1f%%), twin QP within 1 on %0.2f%% of %0d blocks",
+           total_passing, total, ACCURACY_RATIO, 100.0 * total_passing / total,
+           100.0 * twin_share, twin_compared);
+  if (twin_compared == 0 || twin_share < ACCURACY_TWIN) begin
+    note_mismatch($sformatf("twin QP within 1 on %0.2f%% of blocks, the specification asks 99%%",
+                            100.0 * twin_share));
+  end
+endfunction
+
+task automatic test_accuracy();
+  int periods;
+  int frames;
+  int total;
+  int total_passing;
 
   periods = 10;
   void'($value$plusargs("periods=%d", periods));
@@ -353,64 +418,111 @@ task automatic test_accuracy();
   total = 0;
   total_passing = 0;
   for (int s = 0; s < 3; s++) begin
-    rate = default_rate(s, ACCURACY_BLOCKS);
-    passing = 0;
-    for (int k = 0; k < periods; k++) begin
-      spent = 0;
-      target_sum = 0;
-      error_sum = 0;
-      complete = 1'b1;
-      for (int f = k * ACCURACY_PERIOD; f < (k + 1) * ACCURACY_PERIOD; f++) begin
-        if (!frame_records[s].exists(f) || !frame_bits[s].exists(f)) begin
-          complete = 1'b0;
-          continue;
-        end
-        spent += frame_bits[s][f];
-        target_sum += frame_records[s][f].target;
-        error_sum += frame_bits[s][f] > frame_records[s][f].target ?
-            frame_bits[s][f] - frame_records[s][f].target :
-            frame_records[s][f].target - frame_bits[s][f];
-      end
-      ratio = target_sum > 0 ? real'(error_sum) / real'(target_sum) : 1.0;
-      deviation = real'(spent) / (real'(rate) * ACCURACY_PERIOD) - 1.0;
-      if (deviation < 0.0) deviation = -deviation;
-      $display("G = %0d intra period %0d: error ratio %0.3f, bitrate deviation %0.3f", 4 << s, k,
-               ratio, deviation);
-      if (!complete) begin
-        note_mismatch($sformatf("stream %0d intra period %0d lacks a record or the bits of a frame",
-                                s, k));
-      end else if (ratio <= ACCURACY_RATIO) begin
-        passing++;
-        continue;
-      end
-      $display("intra period %0d of stream %0d (G = %0d) missed:", k, s, 4 << s);
-      show_period(s, k * ACCURACY_PERIOD);
-    end
-    $display("accuracy at G = %0d: %0d of %0d intra periods within %0.2f", 4 << s, passing,
-             periods, ACCURACY_RATIO);
-    check_loop_limits(s, frames, 4 << s, ACCURACY_PERIOD, ACCURACY_BLOCKS, ACCURACY_QP_STEP,
-                      ACCURACY_TARGET_SPREAD, clear, step, spread, forced, after_forced);
-    line = $sformatf(" I %0d,", step[5]);
-    for (int l = 0; l <= 2 + s; l++) line = {line, $sformatf(" %0d", step[l])};
-    line = {line, ", target spread per level"};
-    for (int l = 0; l <= 2 + s; l++) line = {line, $sformatf(" %0.2f", spread[l])};
-    $display("G = %0d: largest frame-QP step per level%s", 4 << s, line);
-    if (real'(passing) < ACCURACY_PERIODS * periods) begin
-      note_mismatch($sformatf("G = %0d: %0d of %0d intra periods within the error ratio, the specification asks 90%%",
-                              4 << s, passing, periods));
-    end
+    total_passing += score_periods(s, periods, 2 + s, ACCURACY_BLOCKS,
+                                   default_rate(s, ACCURACY_BLOCKS), $sformatf("G = %0d", 4 << s));
     total += periods;
-    total_passing += passing;
   end
+  score_twin(total_passing, total);
+endtask
 
-  twin_share = twin_compared == 0 ? 0.0 : 1.0 - real'(twin_outside) / real'(twin_compared);
-  $display("accuracy: %0d of %0d intra periods within %0.2f (%0.1f%%), twin QP within 1 on %0.2f%% of %0d blocks",
-           total_passing, total, ACCURACY_RATIO, 100.0 * total_passing / total,
-           100.0 * twin_share, twin_compared);
-  if (twin_compared == 0 || twin_share < ACCURACY_TWIN) begin
-    note_mismatch($sformatf("twin QP within 1 on %0.2f%% of blocks, the specification asks 99%%",
-                            100.0 * twin_share));
+// ACCURACY ON SMALL FRAMES
+// Stream 1 on port 1 runs from reset once per G, against the random-walk plant, with up to
+// eight requests unanswered and each feedback 5 to 40 cycles after its response. The buffer
+// holds 40 frames and its watermarks are out of reach.
+localparam int SMALL_BLOCKS = 8;
+localparam int SMALL_RATE = 880;
+localparam int SMALL_BUFFER = 35200;
+localparam int SMALL_GUARD = 480;
+localparam int SMALL_FB_TIMEOUT = 400;
+localparam int SMALL_WEIGHTS_A = 'h10_14_20_30;  // I 3.0, P 2.0, B1 1.25, B2 1.0
+localparam int SMALL_WEIGHTS_B = 'h0A0C;  // B3 0.75, B4 0.625
+
+// This guard and timeout break the rule of Timeout and guard, and a frame job can outlast the
+// guard. The block then ignores the frame end while the model takes it, so each frame end is
+// held until JOB_TIME shows that the previous job has finished.
+task automatic small_traffic(input int frames, output int held, output longint longest);
+  logic [NUM_STREAMS-1:0] mask;
+  longint allowed;
+  int job_time;
+
+  held = 0;
+  longest = 0;
+  mask = '0;
+  mask[1] = 1'b1;
+  start_traffic(1, 1, frames, FE_OFF);
+  while (!traffic_done()) begin
+    allowed = stream_last_fe[1] + SMALL_GUARD;
+    while (!stream_fe_ready(1) || (stream_had_fe[1] && cycle < allowed)) @(negedge clk);
+    if (stream_had_fe[1]) begin
+      apb_read(stream_reg(1, OFFSET_JOB_TIME), job_time);
+      if (job_time <= stream_last_fe[1]) held++;
+      while (job_time <= stream_last_fe[1]) apb_read(stream_reg(1, OFFSET_JOB_TIME), job_time);
+      if (cycle - allowed > longest) longest = cycle - allowed;
+    end
+    send_frame_end(mask);
   end
+endtask
+
+task automatic accuracy_small_run(input int gop_log2, input int periods, output int passing);
+  int frames;
+  int held;
+  longint longest;
+  string label;
+
+  frames = ACCURACY_PERIOD * periods;
+  label = $sformatf("N = %0d, G = %0d", SMALL_BLOCKS, 1 << gop_log2);
+  reset_block();
+  set_guard(SMALL_GUARD);
+  set_fb_timeout(SMALL_FB_TIMEOUT);
+  config_stream(1, 1, SMALL_BLOCKS, SMALL_RATE, gop_log2, 0, 10, 51, 2,
+                ACCURACY_PERIOD >> gop_log2);
+  apb_write(stream_reg(1, OFFSET_BUF_SIZE), SMALL_BUFFER);
+  apb_write(stream_reg(1, OFFSET_BUF_INIT), SMALL_BUFFER / 2);
+  apb_write(stream_reg(1, OFFSET_BUF_HIGH), 'h7FFF_FFFF);
+  apb_write(stream_reg(1, OFFSET_BUF_LOW), 'h8000_0000);
+  apb_write(stream_reg(1, OFFSET_WEIGHTS_A), SMALL_WEIGHTS_A);
+  apb_write(stream_reg(1, OFFSET_WEIGHTS_B), SMALL_WEIGHTS_B);
+
+  prepare_walk(1, frames);
+  frame_records[1].delete();
+  frame_bits[1].delete();
+  frame_qp_sum[1].delete();
+  frame_qp_count[1].delete();
+  start_stream(1);
+  wait_active(1, 1);
+  watchdog_edges = total_edges + longint'(frames) * 4 * SMALL_GUARD + 100000;
+  small_traffic(frames, held, longest);
+  wait_quiet();
+  check_registers(1, 1);
+  $display("%s: %0d of %0d frame ends held for the previous job, at most %0d cycles past the guard",
+           label, held, frames - 1, longest);
+  passing = score_periods(1, periods, gop_log2, SMALL_BLOCKS, SMALL_RATE, label);
+endtask
+
+task automatic test_accuracy_small();
+  int periods;
+  int passing;
+  int total;
+  int total_passing;
+
+  periods = 10;
+  void'($value$plusargs("periods=%d", periods));
+  walk_plant = 1'b1;
+  fb_delay_min = 5;
+  fb_delay_max = 40;
+  stream_request_limit = 8;
+  port_spacing[1] = 1;
+  twin_check = 1'b1;
+  record_capture = 1'b1;
+
+  total = 0;
+  total_passing = 0;
+  for (int gop_log2 = 2; gop_log2 <= 4; gop_log2++) begin
+    accuracy_small_run(gop_log2, periods, passing);
+    total_passing += passing;
+    total += periods;
+  end
+  score_twin(total_passing, total);
 endtask
 
 // NO RECORD
