@@ -405,6 +405,16 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        GUARD_CYCLES 4,000 and FB_TIMEOUT 500, seeds 76 and 77
      - as ``job_time_mixed``, and a mean gap of at most 200 cycles over
        frames 15 to 21, whose fits read 16 history entries
+   * - ``job_time_nofit``
+     - streams 4, 11, 18, 25, 32, 39, 46 and 53 set up as in
+       ``job_time_full``, 28 frames, from frame 16 some frames with no
+       request from one or more streams (the first of the mask in eight of
+       them), so their jobs run no fit ahead of a job that fits 16 entries,
+       and stream 60 flushed after frame 21 and started again in frame 23
+       between a frame end of streams 4 to 25 and one of streams 32 to 53
+     - as ``job_time_mixed``, with stream 32's job of frame 23 held to 262
+       cycles after stream 25's although the restart's start work is taken
+       between them
    * - ``frame_end_flush``
      - eight streams of 16 blocks, guard 30,000, FB_TIMEOUT 1,500, free frame
        ends; streams 2 and 6 alone on port 2 with directed frames whose last
@@ -683,6 +693,10 @@ Not yet checked
   cycles after it, against 262, and in ``job_time_full`` the mean gap with
   16 history entries is 208 cycles, against 200. Both are listed in
   ``dv/tests/known_issues``.
+* In ``job_time_nofit`` a job that fits 16 entries finishes 272 cycles after
+  a job that ran no fit and opened its run, and 376 cycles after the job
+  before it when a restart's start work is taken between their frame ends,
+  against 262. The test is listed in ``dv/tests/known_issues``.
 * NO_RECORD is not reached. A frame end is taken only once the stream's
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed

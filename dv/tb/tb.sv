@@ -278,6 +278,7 @@ module tb;
       "refit_bound": fork test_refit_bound(); join
       "job_time_mixed": fork test_job_time_mixed(); join
       "job_time_full": fork test_job_time_full(); join
+      "job_time_nofit": fork test_job_time_nofit(); join
       "isolation": fork test_isolation(); join
       "isolation_collide": fork test_isolation_collide(); join
       "reset_quiet": fork test_reset_quiet(); join
