@@ -451,7 +451,10 @@ jobs queued behind it. A job is ready in the cycle from which it can run,
 which is the later of its frame end and the cycle its frame is closed by its
 last feedback or its timeout. It finishes when its ``JOB_TIME`` is written.
 Its job time runs from the later of its ready cycle and the previous job's
-finish to its own finish.
+finish to its own finish. The start work of a stream is a job of the queue,
+ready when the start is taken, but it writes no ``JOB_TIME``. A frame job
+that runs behind one is therefore seen to finish within two job times of the
+frame job before the start work.
 
 * A job that is ready before the previous job finishes has a job time of at
   most 262 cycles, and of 200 cycles on average while every level's history
@@ -465,10 +468,10 @@ Every job still finishes before its stream's next frame end when
 ``FB_TIMEOUT`` + 480 + 63 * 262 (``FB_TIMEOUT`` + 16,986) is at most
 ``GUARD_CYCLES``. The reset values, 13,000 and 30,000, meet it, and 13,000
 lies above the specified feedback lag of 12,288 cycles. A setting that breaks
-the rule can let one stream's lost
-feedback delay another stream's job past its next frame end, which is then
-ignored, and can hold a flushed stream in FLUSHING past
-s + ``GUARD_CYCLES`` until its dropped jobs reach the head of the queue.
+the rule can let one stream's lost feedback delay another stream's job past
+its next frame end, which is then ignored, and can hold a flushed stream in
+FLUSHING past s + ``GUARD_CYCLES`` until its dropped jobs reach the head of
+the queue.
 
 Buffer
 ~~~~~~

@@ -413,6 +413,16 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        GUARD_CYCLES 4,000 and FB_TIMEOUT 500, seeds 76 and 77
      - as ``job_time_mixed``, and a mean gap of at most 200 cycles over
        frames 15 to 21, whose fits read 16 history entries
+   * - ``job_time_nofit``
+     - streams 4, 11, 18, 25, 32, 39, 46 and 53 set up as in
+       ``job_time_full``, 28 frames, from frame 16 some frames with no
+       request from one or more streams (the first of the mask in eight of
+       them), so their jobs run no fit ahead of a job that fits 16 entries,
+       and stream 60 flushed after frame 21 and started again in frame 23
+       between a frame end of streams 4 to 25 and one of streams 32 to 53
+     - as ``job_time_mixed``, with stream 32's job of frame 23 held to two
+       job times after stream 25's, because the restart's start work runs
+       between them
    * - ``frame_end_flush``
      - eight streams of 16 blocks, guard 30,000, FB_TIMEOUT 1,500, free frame
        ends; streams 2 and 6 alone on port 2 with directed frames whose last
@@ -791,11 +801,12 @@ Not yet checked
   repeated within one frame (``late_feedback``). A later owner of the same
   stream, frame and block after a flush and restart is not tried.
 * History contents are compared only where the model predicts them.
-* Jobs take longer than the specification's job time. In ``job_time_mixed``
-  a job on a full history after one on a short history finishes up to 304
-  cycles after it, against 262, and in ``job_time_full`` the mean gap with
-  16 history entries is 208 cycles, against 200. Both are listed in
-  ``dv/tests/known_issues``.
+* Some jobs take longer than the specification's 262 cycles. A job that fits
+  16 entries right behind a job with a short history (``job_time_mixed``, up
+  to 280 cycles) or behind a job that ran no fit (``job_time_nofit``, 272
+  cycles) shows its history reads, its fit and its allocation nearly in
+  series after the short job's allocation. Both tests are listed in
+  ``dv/tests/known_issues``. The first-job and run bounds hold in every test.
 * NO_RECORD is not reached. A frame end is taken only once the stream's
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed

@@ -45,13 +45,17 @@ endfunction
 // of them (-1 for none). With limit set, every gap over the specification's limit is a mismatch.
 // The first job of a run and the run as a whole are always held to their bounds. A run that
 // began before the first job given is not held to the run bound, because its start is unknown.
+// A start job shows no finish, so the job given at index start_before, which ran behind one,
+// is held to two job times after the job before the start.
 function automatic void measure_jobs(inout job_gaps_t total, input int frame, input int streams[$],
                                      input longint ready[$], input longint finish[$],
-                                     input longint previous, input bit limit);
+                                     input longint previous, input bit limit,
+                                     input int start_before = -1);
   job_gaps_t gaps;
   string gap_text;
   string latency_text;
   longint gap;
+  longint gap_limit;
   longint run_ready;
   longint run_bound;
   int run_index;
@@ -78,21 +82,25 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
         gaps.latency_frame = frame;
       end
     end else begin
-      run_index++;
+      run_index += (k == start_before) ? 2 : 1;
+      gap_limit = (k == start_before) ? 2 * JOB_GAP_LIMIT : JOB_GAP_LIMIT;
       gap = finish[k] - previous;
-      gap_text = {gap_text, $sformatf(" %0d:%0d", streams[k], gap)};
-      gaps.sum += gap;
-      gaps.count++;
-      if (gap > gaps.worst) begin
+      gap_text = {gap_text, $sformatf(" %0d:%0d%s", streams[k], gap,
+                                      (k == start_before) ? " (behind a start)" : "")};
+      if (k != start_before) begin
+        gaps.sum += gap;
+        gaps.count++;
+      end
+      if (k != start_before && gap > gaps.worst) begin
         gaps.worst = gap;
         gaps.worst_stream = streams[k];
         gaps.worst_frame = frame;
       end
-      if (gap > JOB_GAP_LIMIT) begin
+      if (gap > gap_limit) begin
         gaps.over++;
         if (limit) begin
           note_mismatch($sformatf("stream %0d: job of frame %0d finished %0d cycles after the previous, limit %0d",
-                                  streams[k], frame, gap, JOB_GAP_LIMIT));
+                                  streams[k], frame, gap, gap_limit));
         end
       end
     end
