@@ -658,3 +658,84 @@ figures. The RTL was not changed, and neither were the tests.
      - ambiguity
      - signed
      - ``steady``
+
+Fit job pipeline review
+-----------------------
+
+The fit's job pipeline was changed so that the engine restarts one cycle
+after it finishes while the job before waits for ``mrc_alloc``, and the
+divides by the entry count take three cycles instead of fifteen. A reviewer
+with no part in the change read the requirements and the changed plan, with
+the figures measured on the RTL before it, and worked cases through it
+without the RTL. The plan was fixed before the RTL of its stages was
+written. The divider's RTL was written while the review ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - the tie-to-even rule of the linear step needs the remainder, which a
+       multiply by the reciprocal does not give (n = 2, SS - P = 5)
+     - high
+     - none needed: the engine tests the tie from the quotient
+       (quotient * n equal to the dividend) and only needs the exact
+       quotient, which the plan now says
+     - the fit testbench's golden model, bit for bit on every job (the
+       ``fit``, ``recovery`` and ``steady`` runs take ties 22, 94 and 798
+       times)
+   * - the dividend of the linear step is signed and up to about 2^44, and
+       the divider is exact only for 0 to 2^30 - 1
+     - medium
+     - none needed: the engine divides the magnitude, rounded toward minus
+       infinity and capped at 2^28, and SS is below 2^30. The
+       microarchitecture note states the range, and the fit checker asserts
+       a count of 1 to 16 and a dividend of at most 2^28 at every divide
+     - ``mrc_fit_checker`` in every top-level test and the fit testbench,
+       and the ``div_count`` unit test against integer division
+   * - a job that fits 16 entries right behind a job that runs no fit
+       finishes about E + 167 cycles after it (over 262), and with the
+       first job's latency of up to 458 cycles the guard rule no longer
+       follows from 64 job times of 262
+     - medium
+     - the interface (Timeout and guard) states a bound of 480 cycles on the
+       first job of a run and a run bound of 480 + (k - 1) * 262, and the
+       guard rule as ``FB_TIMEOUT`` + 16,986 <= ``GUARD_CYCLES``. The
+       per-job 262 stays the specified figure and its misses are known
+       issues
+     - every job-time test holds each job to the first-job and run bounds
+       (``full_load``, ``refit_bound``, ``timeout_queue``,
+       ``job_time_mixed``, ``job_time_full``, ``job_time_nofit``). The
+       per-job misses are ``job_time_mixed`` (280) and ``job_time_nofit``
+       (272), both known issues
+   * - the plan's engine breakdown and expected figures did not add up (two
+       linear steps and a sigma step, not three linear steps)
+     - low
+     - the microarchitecture note gives measured figures only
+     - ``long_fit``, the fit testbench and the job-time tests
+   * - where the start work sits in the job queue, and how the job behind it
+       is timed, was not stated
+     - ambiguity
+     - the start work is a job of the queue that writes no ``JOB_TIME``,
+       so the frame job behind it is held to two job times after the frame
+       job before it
+     - ``job_time_nofit`` (a restart between two frame ends of one frame)
+   * - whether engine done follows the predictors, which level-word fields
+       travel with the job, what counts as a job with no fit, when a result
+       moves to the back stage and how the buffer half is kept
+     - ambiguity
+     - the microarchitecture note states each: done after the predictors
+       and the offset, the front end's fields travel in the engine stage's
+       level word, a start job and a frame with no served block run no
+       fit, the result moves in the done cycle when the back stage is idle,
+       and the half toggles as a job enters the engine stage
+     - ``mrc_fit_checker`` (one job per stage, queue order into the stages,
+       no fill of the half the engine reads)
+   * - whether a job that goes stale in the engine or back stage is dropped
+     - ambiguity
+     - it is not dropped, and the restart's start work writes over what it
+       left, as the microarchitecture note says
+     - none directed

@@ -69,7 +69,7 @@ Units
      - ``mrc_fit_predict``, MAD width (16 bits)
      - the MAD predictor of the fit engine
    * - ``mrc_fit_divide``
-     - ``mrc_div_iter`` at the fit engine's widths (30 by 5 bits)
+     - ``mrc_div_count`` at the fit engine's widths (30 by 5 bits)
      - the divider of the fit engine's offset
    * - ``mrc_fit_engine``
      - ``mrc_fit_engine``, full
@@ -86,9 +86,10 @@ streams. ``mrc_ledger`` at one port and four streams still gave 42,366
 cells with its full pool of 384 entries on the RTL before the loop limits,
 so its pool is cut to 256 entries,
 which keeps the logic of each entry and two of the three macros and gives
-33,208 cells.
+33,208 cells. ``mrc_regs`` synthesizes to 40,445 cells at full size, just
+past the limit, and is laid out whole.
 
-The engine and its two predictors come to 53,656 cells after synthesis (the
+The engine and its two predictors come to 56,036 cells after synthesis (the
 sum of ``mrc_fit_engine``, ``mrc_fit_predict`` and ``mrc_fit_predict_mad`` in
 the table below), and ``mrc_fit`` holds the engine. Both are laid out whole at
 full size as a hierarchy of blocks instead:
@@ -97,8 +98,8 @@ full size as a hierarchy of blocks instead:
   writes an abstract LEF and a timing model for each corner.
 * ``mrc_fit_engine`` is synthesized with both predictor instances kept as
   black boxes, one module for each width, and the abstract views stand for
-  them in its layout. What is left is 28,048 cells.
-* ``mrc_fit`` is synthesized with the engine as a black box (15,152
+  them in its layout. What is left is 32,302 cells.
+* ``mrc_fit`` is synthesized with the engine as a black box (17,014
   cells) and takes the engine's own abstract views in the same way.
 
 The parts of both are also laid out as units of their own, so that a
@@ -124,8 +125,8 @@ Settings
 Every unit takes the same ``config.mk`` and SDC. A setting for some units is
 keyed on the unit's top module in ``config.mk``, with its reason beside it.
 
-* Floorplan. Core utilization is 40% with an aspect ratio of 1, placement
-  density 0.60 and a macro halo of 2 um.
+* Floorplan. Core utilization is 40% (43% for ``mrc_fit``, see below) with
+  an aspect ratio of 1, placement density 0.60 and a macro halo of 2 um.
 * Corners. Timing is signed off at the slow (WC) and fast (BC) corners of the
   platform. The fakeram and fakeregfile macros have one Liberty file each,
   which both corners read.
@@ -164,6 +165,12 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   on that track stays clear of the rails, and the unit routes without a
   violation. The script finds that track from the core edge of each run, so
   the setting holds when the core size changes.
+* Utilization of ``mrc_fit``. At 40% the core of the current RTL put the
+  queue macro where three M4 wires end within the spacing of its supply
+  rails at the pin edge, and the router left 9 violations there (end-of-line
+  and metal spacing and one short on M4). At 43% the macro sits off that
+  alignment and the unit routes without a violation, as it also does at
+  38%.
 * Blocks. A block routes no higher than the layer of its supply pins, so
   that the unit that holds it can reach those pins with straps on the layer
   above. The predictors take the platform's supply grid for blocks, with pins
@@ -178,9 +185,9 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   missed hold by 194 ps (WC) and 58.5 ps (BC) on the RTL before the loop
   limits. A hook after clock tree
   synthesis (``syn/hold_repair.tcl``) repairs hold again with a higher limit.
-  The unit then carries about 18,500 hold buffers in the last run (5,188
-  from the flow's repair and 10,064 from the hook after clock tree synthesis,
-  and 3,292 from the repair after global routing), which a layout of the
+  The unit then carries about 17,800 hold buffers in the last run (5,522
+  from the flow's repair and 9,200 from the hook after clock tree synthesis,
+  and 3,091 from the repair after global routing), which a layout of the
   whole design, where
   these inputs come from registers on the same tree, would not need.
 * Sign-off figures. A hook (``syn/signoff_report.tcl``) writes the worst
@@ -234,11 +241,11 @@ without their blocks.
      - pass
    * - ``mrc_regs``
      - full, 1 macro
-     - 39,154
-     - 835.6
-     - 952.4
-     - 35.1
-     - 16.4
+     - 40,445
+     - 805.0
+     - 946.7
+     - 45.0
+     - 13.3
      - pass
    * - ``mrc_arb``
      - 16 streams
@@ -338,27 +345,27 @@ without their blocks.
      - pass
    * - ``mrc_fit_divide``
      - 30 by 5 bits
-     - 209
-     - 1510.5
-     - 1668.9
-     - 78.5
-     - 35.8
+     - 2,497
+     - 509.9
+     - 1304.5
+     - 70.5
+     - 36.6
      - pass
    * - ``mrc_fit_engine``
      - full, 2 blocks, 2 macros
-     - 29,922
-     - 220.6
-     - 1072.4
-     - 64.0
-     - 29.7
+     - 32,302
+     - 156.8
+     - 1035.8
+     - 66.0
+     - 28.6
      - pass
    * - ``mrc_fit``
      - full, 1 block, 1 macro
-     - 16,294
-     - 67.0
-     - 1008.5
-     - 53.8
-     - 30.4
+     - 17,014
+     - 176.2
+     - 1054.7
+     - 62.1
+     - 32.0
      - pass
 
 Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,
@@ -445,12 +452,12 @@ is square, and the table gives its side.
      - pass
    * - ``mrc_md_port``
      - full
-     - 9,972
-     - 64.7
-     - 837.7
-     - 944.6
-     - 27.2
-     - 17.6
+     - 9,968
+     - 64.6
+     - 813.8
+     - 950.3
+     - 13.3
+     - 26.1
      - 0
      - pass
    * - ``mrc_md_cost``
@@ -495,9 +502,11 @@ Known limits
   boundary are signed off with the model's figures only.
 * ``mrc_fit_engine`` and ``mrc_fit`` hold more than 40,000 cells after
   routing (tap cells and buffers of the layout included), though each
-  synthesizes to far fewer (46,399 and 44,501 cells after routing in
-  ``make pnr-check``). About 18,500 of the cells of ``mrc_fit`` are the hold
+  synthesizes to far fewer (49,929 and 45,462 cells after routing in
+  ``make pnr-check``). About 17,800 of the cells of ``mrc_fit`` are the hold
   buffers described under Settings.
+* ``mrc_regs`` synthesizes to 40,445 cells, past the 40,000 of one layout,
+  and is laid out whole (55,372 cells after routing).
 * ``mrc_md_lane`` holds more than 40,000 cells after routing (46,754
   in ``make pnr-check``), though it synthesizes to 39,984.
 * ``mrc_md_regs`` is laid out at 16 of its 64 streams, so the storage and

@@ -71,6 +71,14 @@ ifeq ($(DESIGN_NAME),mrc_fit)
 export MACRO_PIN_TRACK_OFFSET = 0.016
 endif
 
+# At the default utilization the queue macro of mrc_fit sits where three M4
+# wires end within the spacing of its supply rails at the pin edge, and the
+# router left 9 violations there. A utilization of 43% moves the macro off
+# that alignment (38% routes clean too).
+ifeq ($(DESIGN_NAME),mrc_fit)
+export CORE_UTILIZATION = 43
+endif
+
 # The clock tree of mrc_fit matches the deep tree inside the engine, and its
 # input paths need more hold buffers than the flow's repair allows
 # (hold_repair.tcl).
