@@ -131,9 +131,10 @@ Lane
    * - ``mrc_md_fwd``
      - row transform with the first shift, column transform with the second
    * - ``mrc_md_quant``
-     - QP / 6 and QP mod 6 from a constant table and the magnitude times
-       S[q mod 6]; offset, shift, skip and sign; dequantization as one
-       12 x 7 product with a shift
+     - QP / 6 and QP mod 6 from a constant table and the low 15 coefficient
+       bits times S[q mod 6]; sign correction, offset, shift, skip and sign,
+       with the clip limits of the QP; dequantization as one 12 x 7 product
+       with a shift, clipped by comparing the level with those limits
    * - ``mrc_md_rate``
      - zigzag order, nonzero and zero-before-last flags, magnitude index,
        escape term and last position; table reads and sums in four groups;
