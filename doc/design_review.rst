@@ -739,3 +739,44 @@ written. The divider's RTL was written while the review ran.
      - it is not dropped, and the restart's start work writes over what it
        left, as the microarchitecture note says
      - none directed
+
+Early allocation review
+-----------------------
+
+A second change for the job time was planned: ``mrc_alloc`` would take a
+fitted job's descriptor when the job enters the fit's engine stage, read its
+budget and stream words and apply its commit while the fit runs, and wait
+for the fit's result before it reads the level word. A reviewer with no part
+in it worked cases through the plan with a cycle model of the fit's stages
+and ``mrc_alloc`` built from the measured figures. The plan was withdrawn
+and no RTL of it was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - a fitted job on a short history opens a run, and ``mrc_alloc`` is
+       idle, so its own early reads overlap its short fit and it finishes
+       about 20 cycles earlier too: the job behind it still finishes about
+       280 cycles after it, and a job behind one with no fit about 251 to
+       254, so 262 is not met
+     - high
+     - plan withdrawn. Meeting 262 there needs the budget steps that do not
+       read the level word moved ahead of the fit's result, or more context
+       bandwidth for the fit's history reads
+     - ``job_time_mixed`` and ``job_time_nofit`` (known issues)
+   * - a job with no fit in the back stage and a fitted job in the engine
+       stage could both be offered, and ``mrc_alloc`` could take the second
+       job's descriptor with the first job's result
+     - high
+     - plan withdrawn
+     - none, no RTL
+   * - the back stage would hold its job until ``mrc_alloc`` takes the
+       result, losing a stage of buffering behind two jobs with no fit
+     - low
+     - plan withdrawn
+     - none, no RTL
