@@ -197,12 +197,11 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
 Results
 -------
 
-The table was measured by ``make -j4 pnr NUM_CORES=2`` on the RTL of this
-tree, after the fit rounded to nearest, and printed by ``make pnr-check``,
-which passed for every unit of both engines. Slack is the worst of the routed
-layout in ps.
-Cells are counted after synthesis, for ``mrc_fit_engine`` and ``mrc_fit``
-without their blocks.
+Each row is the unit's ``make pnr-UNIT`` on the RTL of this tree, printed by
+``make pnr-check``, which passed for every unit. The units whose RTL has not
+changed since the whole ``make -j4 pnr NUM_CORES=2`` keep that run's rows.
+Slack is the worst of the routed layout in ps. Cells are counted after
+synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
 
 .. list-table::
    :header-rows: 1
@@ -416,16 +415,18 @@ ports at full size and cuts only the number of streams. At 24 streams it
 gives 43,543 cells (``make synth UNIT=mrc_md_regs
 SYNTH_PARAMS=NUM_STREAMS=24``).
 
-The lane synthesizes to 39,984 cells (``make synth UNIT=mrc_md_lane``), just
+The lane synthesizes to 39,446 cells (``make synth UNIT=mrc_md_lane``), just
 inside the limit, and is laid out at full size.
 
 The engine's units take ``config.mk`` with no setting of their own. Each
 routed without a violation and met timing at both corners on its first run.
 
-The table was measured by ``make -j4 pnr-md NUM_CORES=2`` (the engine's
-units of ``make pnr``) and printed by ``make pnr-check``. Slack is the worst
-of the routed layout in ps, and cells are counted after synthesis. Each die
-is square, and the table gives its side.
+The table was measured in the same way, each row by its unit's ``make
+pnr-UNIT`` on the RTL of this tree (the lane and the port) or by the whole
+``make -j4 pnr-md NUM_CORES=2`` (the cost unit and the register file, whose
+RTL has not changed since), and printed by ``make pnr-check``. Slack is the
+worst of the routed layout in ps, and cells are counted after synthesis. Each
+die is square, and the table gives its side.
 
 .. list-table::
    :header-rows: 1
@@ -442,12 +443,12 @@ is square, and the table gives its side.
      - equivalence
    * - ``mrc_md_lane``
      - full
-     - 39,984
-     - 121.0
-     - 544.9
-     - 1220.1
-     - 58.4
-     - 34.6
+     - 39,446
+     - 120.6
+     - 537.6
+     - 1222.6
+     - 56.5
+     - 34.5
      - 0
      - pass
    * - ``mrc_md_port``
@@ -507,8 +508,8 @@ Known limits
   buffers described under Settings.
 * ``mrc_regs`` synthesizes to 40,445 cells, past the 40,000 of one layout,
   and is laid out whole (55,372 cells after routing).
-* ``mrc_md_lane`` holds more than 40,000 cells after routing (46,754
-  in ``make pnr-check``), though it synthesizes to 39,984.
+* ``mrc_md_lane`` holds more than 40,000 cells after routing (46,056
+  in ``make pnr-check``), though it synthesizes to 39,446.
 * ``mrc_md_regs`` is laid out at 16 of its 64 streams, so the storage and
   lookup of the other 48 streams are signed off by no layout.
 * The ledger is laid out with 256 of its 384 pool entries, so its third

@@ -11,10 +11,18 @@ function automatic int unsigned mix32(int unsigned a, int unsigned b);
   return x;
 endfunction
 
-function automatic real draw(int stream, int frame, int block, int salt);
+// The hash stays out of line in Verilator. Inlined into every call site of send_request and
+// the plant, it took gigabytes of Verilator's memory.
+function automatic real seeded_draw(int unsigned seed, int stream, int frame, int block,
+                                   int salt);
+  /* verilator no_inline_task */
   int unsigned h;
-  h = mix32(mix32(mix32(mix32(tb_seed, salt), stream), frame), block);
+  h = mix32(mix32(mix32(mix32(seed, salt), stream), frame), block);
   return real'(h) / 4294967296.0;
+endfunction
+
+function automatic real draw(int stream, int frame, int block, int salt);
+  return seeded_draw(tb_seed, stream, frame, block, salt);
 endfunction
 
 // Draws of one clock edge, for the reset noise and the response backpressure.
@@ -63,15 +71,27 @@ function automatic void prepare_walk(int s, int frames);
   end
 endfunction
 
-// MAD and VOD codes scatter by 0.7 to 1.3 around the frame's base, and P0 is uniform.
-function automatic void walk_stats(input int stream, input int frame, input int block,
-                                   output int mad, output int vod, output int p0);
-  real base;
-  base = walk_base[stream][frame];
-  mad = clamp_int(base * (0.7 + 0.6 * draw(stream, frame, block, 14)), 16'hFFFF);
-  vod = clamp_int(1.2 * base * base / 16.0 * (0.7 + 0.6 * draw(stream, frame, block, 15)),
-                  24'hFFFFFF);
-  p0 = $rtoi(256.0 * draw(stream, frame, block, 16));
+// MAD and VOD codes scatter by 0.7 to 1.3 around the frame's base, and P0 is uniform. This
+// and spread_stats stay out of line in Verilator, like seeded_draw, because send_request inlines
+// make_stats at every call site.
+function automatic void walk_stats(input int unsigned seed, input real base, input int stream,
+                                   input int frame, input int block, output int mad,
+                                   output int vod, output int p0);
+  /* verilator no_inline_task */
+  mad = clamp_int(base * (0.7 + 0.6 * seeded_draw(seed, stream, frame, block, 14)), 16'hFFFF);
+  vod = clamp_int(1.2 * base * base / 16.0 * (0.7 + 0.6 * seeded_draw(seed, stream, frame, block,
+                                                                          15)), 24'hFFFFFF);
+  p0 = $rtoi(256.0 * seeded_draw(seed, stream, frame, block, 16));
+endfunction
+
+// MAD, VOD and P0 codes uniform over most of their ranges
+function automatic void spread_stats(input int unsigned seed, input int stream, input int frame,
+                                     input int block, output int mad, output int vod,
+                                     output int p0);
+  /* verilator no_inline_task */
+  mad = 16 + int'($floor(385.0 * seeded_draw(seed, stream, frame, block, 14)));
+  vod = 100 + int'($floor(39901.0 * seeded_draw(seed, stream, frame, block, 15)));
+  p0 = int'($floor(256.0 * seeded_draw(seed, stream, frame, block, 16)));
 endfunction
 
 function automatic void make_stats(input int stream, input int frame, input int block,
@@ -86,14 +106,12 @@ function automatic void make_stats(input int stream, input int frame, input int 
   int still;
 
   if (stream_pattern[stream] == PATTERN_SPREAD) begin
-    mad = 16 + int'($floor(385.0 * draw(stream, frame, block, 14)));
-    vod = 100 + int'($floor(39901.0 * draw(stream, frame, block, 15)));
-    p0 = int'($floor(256.0 * draw(stream, frame, block, 16)));
+    spread_stats(tb_seed, stream, frame, block, mad, vod, p0);
     return;
   end
 
   if (walk_plant) begin
-    walk_stats(stream, frame, block, mad, vod, p0);
+    walk_stats(tb_seed, walk_base[stream][frame], stream, frame, block, mad, vod, p0);
     return;
   end
 
