@@ -1,6 +1,7 @@
 import concurrent.futures
 import os
 import pathlib
+import select
 import shlex
 import sys
 import threading
@@ -19,7 +20,7 @@ def jobserver_files():
         value = word.split("=", 1)[1]
         try:
             if value.startswith("fifo:"):
-                descriptor = os.open(value[5:], os.O_RDWR)
+                descriptor = os.open(value[5:], os.O_RDWR | os.O_NONBLOCK)
                 return descriptor, descriptor
             read, write = (int(part) for part in value.split(","))
             os.fstat(read)
@@ -41,17 +42,25 @@ class JobSlots:
         return self.files is not None
 
     def take(self):
-        with self.lock:
-            if self.held_free:
-                self.held_free = False
-                return HELD
-        if self.files is None:
-            return HELD
+        # The held slot comes back when this runner's own job ends, so a wait for a token must
+        # look at it again. A runner that only waited on the jobserver deadlocked once every
+        # slot of make was held by a runner waiting in the same way.
         while True:
-            try:
-                return os.read(self.files[0], 1)
-            except InterruptedError:
+            with self.lock:
+                if self.held_free:
+                    self.held_free = False
+                    return HELD
+            if self.files is None:
+                return HELD
+            ready, _, _ = select.select([self.files[0]], [], [], 0.2)
+            if not ready:
                 continue
+            try:
+                token = os.read(self.files[0], 1)
+            except (BlockingIOError, InterruptedError):
+                continue
+            if token:
+                return token
 
     def give(self, token):
         if token is HELD:
