@@ -269,8 +269,10 @@ Results
 ~~~~~~~
 
 The figures below are from ``make coverage`` on the current tree
-(``build/coverage-md/report/report.txt``). It passed. All 25 tests of the list
-reached their end and passed, and all 61 cover bins were hit.
+(``build/coverage-md/report/report.txt``). It passed. All 26 tests of the list
+reached their end and passed, and all 61 cover bins were hit. The four points
+missed are in the quantizer's clip-table function, a constant function that
+runs only at elaboration.
 
 .. list-table::
    :header-rows: 1
@@ -282,8 +284,8 @@ reached their end and passed, and all 61 cover bins were hit.
      - 100.0% (186/186)
      - 100.0% (312/312)
    * - ``mrc_md_lane``
-     - 100.0% (87/87)
-     - 100.0% (72/72)
+     - 97.8% (87/89)
+     - 97.4% (74/76)
    * - ``mrc_md_cost``
      - 100.0% (25/25)
      - 100.0% (42/42)
@@ -294,8 +296,8 @@ reached their end and passed, and all 61 cover bins were hit.
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - total
-     - 100.0% (367/367)
-     - 100.0% (508/508)
+     - 99.5% (367/369)
+     - 99.6% (510/512)
 
 The seven excluded points are not in these counts.
 
