@@ -24,6 +24,9 @@ module mrc_alloc
     input  logic                    fit_alloc_job_valid,
     input  mrc_job_t                fit_alloc_job,
     output logic                    alloc_fit_job_ready,
+    input  logic                    fit_alloc_result_valid,
+    input  mrc_job_result_t         fit_alloc_result,
+    output logic                    alloc_fit_result_ready,
     output logic                    alloc_fit_job_done_valid,
     output logic     [STREAM_W-1:0] alloc_fit_job_done_stream,
 
@@ -77,6 +80,7 @@ module mrc_alloc
   alloc_state_e state_q;
   read_kind_e read_kind_q;
   mrc_job_t job_q;
+  mrc_job_result_t result_q;
   logic is_start;
   logic slot_next;
   logic data_arrival;
@@ -147,7 +151,8 @@ module mrc_alloc
   assign unused_inputs = ^{regs_gcfg.guard_cycles, regs_gcfg.fb_timeout, regs_gcfg.mad_max,
                            regs_gcfg.vod_max, regs_gcfg.p0_max, regs_gcfg.block_cap,
                            regs_gcfg.fallback_qp, regs_gcfg.fit_spread, regs_gcfg.xi2_share,
-                           regs_gcfg.def_model, job_q.gen, stream_word.valid};
+                           regs_gcfg.def_model, job_q.gen, stream_word.valid, result_q.stream,
+                           result_q.frame};
 
   assign is_start = (job_q.kind == JOB_START);
   assign slot_next = (ctx_phase == PHASE_BLK_WRITE);
@@ -275,6 +280,13 @@ module mrc_alloc
   end
 
   assign alloc_fit_job_ready = (state_q == ALLOC_IDLE);
+  assign alloc_fit_result_ready = (state_q == ALLOC_IDLE) && fit_alloc_result_valid;
+
+  always_ff @(posedge clk) begin
+    if (alloc_fit_result_ready) begin
+      result_q <= fit_alloc_result;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == ALLOC_IDLE && fit_alloc_job_valid) begin
@@ -302,8 +314,8 @@ module mrc_alloc
     end else begin
       if (data_arrival && read_kind_q == READ_LOW) begin
         budget_lo_q <= mrc_budget_lo_t'(ctx_alloc_rdata[$bits(mrc_budget_lo_t)-1:0]);
-        if (job_q.xoff_valid) begin
-          budget_lo_q.xoff <= job_q.xoff;
+        if (result_q.xoff_valid) begin
+          budget_lo_q.xoff <= result_q.xoff;
         end
       end else if (state_q == ALLOC_APPLY && apply_rate) begin
         budget_lo_q.hgops_begun <= '0;

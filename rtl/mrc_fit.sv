@@ -37,6 +37,9 @@ module mrc_fit
     output logic                    fit_alloc_job_valid,
     output mrc_job_t                fit_alloc_job,
     input  logic                    alloc_fit_job_ready,
+    output logic                    fit_alloc_result_valid,
+    output mrc_job_result_t         fit_alloc_result,
+    input  logic                    alloc_fit_result_ready,
     input  logic                    alloc_fit_job_done_valid,
     input  logic     [STREAM_W-1:0] alloc_fit_job_done_stream
 );
@@ -178,13 +181,15 @@ module mrc_fit
   mrc_job_t engine_job_q;
   logic [LEVEL_W-1:0] engine_level_q;
   mrc_level_t engine_word_q;
-  mrc_job_t engine_result_job;
+  mrc_job_result_t engine_result_q;
+  mrc_job_result_t engine_result;
   mrc_level_t engine_result_word;
   logic engine_leave;
 
   // Back stage: level write and hand-off
   back_state_e back_state_q;
   mrc_job_t back_job_q;
+  mrc_job_result_t back_result_q;
   logic [LEVEL_W-1:0] back_level_q;
   mrc_level_t back_word_q;
   logic back_write;
@@ -195,6 +200,8 @@ module mrc_fit
   logic fit_ledger_query_valid_q;
   logic fit_alloc_job_valid_q;
   mrc_job_t fit_alloc_job_q;
+  logic fit_alloc_result_valid_q;
+  mrc_job_result_t fit_alloc_result_q;
   logic handoff_load;
   logic [NUM_STREAMS-1:0] busy_q;
 
@@ -575,15 +582,17 @@ module mrc_fit
   end
 
   always_comb begin
-    engine_result_job  = engine_job_q;
+    engine_result      = engine_result_q;
     engine_result_word = engine_word_q;
     if (engine_done) begin
       engine_result_word.model    = engine_model;
       engine_result_word.fits     = engine_fits;
       engine_result_word.mad_pred = engine_mad_pred;
       engine_result_word.vod_pred = engine_vod_pred;
-      engine_result_job.xoff_valid = engine_offset_valid;
-      engine_result_job.xoff       = engine_offset;
+      engine_result.stream        = engine_job_q.stream;
+      engine_result.frame         = engine_job_q.frame;
+      engine_result.xoff_valid    = engine_offset_valid;
+      engine_result.xoff          = engine_offset;
     end
   end
 
@@ -594,8 +603,8 @@ module mrc_fit
       engine_level_q    <= level_q;
       engine_word_q     <= level_update;
     end else if (engine_done) begin
-      engine_job_q  <= engine_result_job;
-      engine_word_q <= engine_result_word;
+      engine_result_q <= engine_result;
+      engine_word_q   <= engine_result_word;
     end
   end
 
@@ -632,12 +641,16 @@ module mrc_fit
   // A job with no fit writes no level word, so only its descriptor is kept.
   always_ff @(posedge clk) begin
     if (engine_leave) begin
-      back_job_q   <= engine_result_job;
-      back_level_q <= engine_level_q;
-      back_word_q  <= engine_result_word;
+      back_job_q    <= engine_job_q;
+      back_result_q <= engine_result;
+      back_level_q  <= engine_level_q;
+      back_word_q   <= engine_result_word;
     end else if (back_enter) begin
-      back_job_q      <= job_q;
-      back_job_q.bits <= (job_q.kind == JOB_FRAME) ? frame_bits_q : '0;
+      back_job_q                <= job_q;
+      back_job_q.bits           <= (job_q.kind == JOB_FRAME) ? frame_bits_q : '0;
+      back_result_q             <= '0;
+      back_result_q.stream      <= job_q.stream;
+      back_result_q.frame       <= job_q.frame;
     end
   end
 
@@ -717,26 +730,38 @@ module mrc_fit
   assign fit_ctx_req = fit_ctx_req_q;
 
   // HAND-OFF
-  assign handoff_load = (back_state_q == BACK_HANDOFF) && (!fit_alloc_job_valid_q || alloc_fit_job_ready);
+  assign handoff_load = (back_state_q == BACK_HANDOFF) &&
+                        (!fit_alloc_job_valid_q || alloc_fit_job_ready) &&
+                        (!fit_alloc_result_valid_q || alloc_fit_result_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fit_alloc_job_valid_q <= 1'b0;
+      fit_alloc_job_valid_q    <= 1'b0;
+      fit_alloc_result_valid_q <= 1'b0;
     end else if (handoff_load) begin
-      fit_alloc_job_valid_q <= 1'b1;
-    end else if (alloc_fit_job_ready) begin
-      fit_alloc_job_valid_q <= 1'b0;
+      fit_alloc_job_valid_q    <= 1'b1;
+      fit_alloc_result_valid_q <= 1'b1;
+    end else begin
+      if (alloc_fit_job_ready) begin
+        fit_alloc_job_valid_q <= 1'b0;
+      end
+      if (alloc_fit_result_ready) begin
+        fit_alloc_result_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (handoff_load) begin
-      fit_alloc_job_q <= back_job_q;
+      fit_alloc_job_q    <= back_job_q;
+      fit_alloc_result_q <= back_result_q;
     end
   end
 
-  assign fit_alloc_job_valid = fit_alloc_job_valid_q;
-  assign fit_alloc_job       = fit_alloc_job_q;
+  assign fit_alloc_job_valid    = fit_alloc_job_valid_q;
+  assign fit_alloc_job          = fit_alloc_job_q;
+  assign fit_alloc_result_valid = fit_alloc_result_valid_q;
+  assign fit_alloc_result       = fit_alloc_result_q;
 
   // BUSY FLAGS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_busy

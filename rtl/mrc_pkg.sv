@@ -327,9 +327,15 @@ package mrc_pkg;
     logic [GEN_W-1:0] gen;
     logic commit;  // the frame end carried the stream's pending commit
     logic signed [FBITS_W-1:0] bits;  // the frame's bits, exact or estimated
+  } mrc_job_t;
+
+  // fit result of a job, handed over after its level word is written
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [FRAME_W-1:0] frame;
     logic xoff_valid;  // the fit asks for a new model offset
     logic signed [XOFF_W-1:0] xoff;
-  } mrc_job_t;
+  } mrc_job_result_t;
 
   // closing-slot totals from mrc_ledger to mrc_fit
   typedef struct packed {

@@ -123,6 +123,9 @@ module mrc_top
   logic                                               fit_alloc_job_valid;
   mrc_job_t                                           fit_alloc_job;
   logic                                               alloc_fit_job_ready;
+  logic                                               fit_alloc_result_valid;
+  mrc_job_result_t                                    fit_alloc_result;
+  logic                                               alloc_fit_result_ready;
   logic                                               alloc_fit_job_done_valid;
   logic               [   STREAM_W-1:0]               alloc_fit_job_done_stream;
   logic                                               alloc_ledger_cfg_valid;
@@ -366,6 +369,9 @@ module mrc_top
       .fit_alloc_job_valid      (fit_alloc_job_valid),
       .fit_alloc_job            (fit_alloc_job),
       .alloc_fit_job_ready      (alloc_fit_job_ready),
+      .fit_alloc_result_valid   (fit_alloc_result_valid),
+      .fit_alloc_result         (fit_alloc_result),
+      .alloc_fit_result_ready   (alloc_fit_result_ready),
       .alloc_fit_job_done_valid (alloc_fit_job_done_valid),
       .alloc_fit_job_done_stream(alloc_fit_job_done_stream),
       .fit_regs_job_busy        (fit_regs_job_busy)
@@ -388,6 +394,9 @@ module mrc_top
       .fit_alloc_job_valid          (fit_alloc_job_valid),
       .fit_alloc_job                (fit_alloc_job),
       .alloc_fit_job_ready          (alloc_fit_job_ready),
+      .fit_alloc_result_valid       (fit_alloc_result_valid),
+      .fit_alloc_result             (fit_alloc_result),
+      .alloc_fit_result_ready       (alloc_fit_result_ready),
       .alloc_fit_job_done_valid     (alloc_fit_job_done_valid),
       .alloc_fit_job_done_stream    (alloc_fit_job_done_stream),
       .alloc_ledger_cfg_valid       (alloc_ledger_cfg_valid),

@@ -23,6 +23,9 @@ module mrc_fit_checker
     input logic                                        fit_alloc_job_valid,
     input mrc_job_t                                    fit_alloc_job,
     input logic                                        alloc_fit_job_ready,
+    input logic                                        fit_alloc_result_valid,
+    input mrc_job_result_t                             fit_alloc_result,
+    input logic                                        alloc_fit_result_ready,
     input logic                                        alloc_fit_job_done_valid,
     input logic         [   STREAM_W-1:0]              alloc_fit_job_done_stream,
     input logic                                        pick_take,
@@ -195,16 +198,16 @@ module mrc_fit_checker
         fit_alloc_job.stream
     );
 
-  // An offset comes only with a frame job and within the clamp of 4 * 4096.
+  // An offset stays within the clamp of 4 * 4096.
   a_handoff_offset :
   assert property (@(posedge clk) disable iff (!armed)
-      handoff && fit_alloc_job.xoff_valid |-> fit_alloc_job.kind == JOB_FRAME &&
-      fit_alloc_job.xoff >= -16384 && fit_alloc_job.xoff <= 16384)
+      fit_alloc_result_valid && alloc_fit_result_ready && fit_alloc_result.xoff_valid |->
+      fit_alloc_result.xoff >= -16384 && fit_alloc_result.xoff <= 16384)
   else
     $error(
-        "mrc_fit_checker: job of stream %0d handed off with offset %0d",
-        fit_alloc_job.stream,
-        fit_alloc_job.xoff
+        "mrc_fit_checker: result of stream %0d handed off with offset %0d",
+        fit_alloc_result.stream,
+        fit_alloc_result.xoff
     );
 
   // A job enters the back stage or the engine stage only when every job
@@ -509,6 +512,9 @@ bind mrc_fit mrc_fit_checker #(
     .fit_alloc_job_valid      (fit_alloc_job_valid),
     .fit_alloc_job            (fit_alloc_job),
     .alloc_fit_job_ready      (alloc_fit_job_ready),
+    .fit_alloc_result_valid   (fit_alloc_result_valid),
+    .fit_alloc_result         (fit_alloc_result),
+    .alloc_fit_result_ready   (alloc_fit_result_ready),
     .alloc_fit_job_done_valid (alloc_fit_job_done_valid),
     .alloc_fit_job_done_stream(alloc_fit_job_done_stream),
     .pick_take                (pick_take),
