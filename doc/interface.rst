@@ -456,15 +456,19 @@ ready when the start is taken, but it writes no ``JOB_TIME``. A frame job
 that runs behind one is therefore seen to finish within two job times of the
 frame job before the start work.
 
-* A job that is ready before the previous job finishes has a job time of at
-  most 262 cycles, and of 200 cycles on average while every level's history
-  holds 16 entries.
-* A job that is ready after the previous job has finished (the first job of a
-  run) finishes within 480 cycles of its ready cycle.
-* The k-th job of a run finishes within 480 + (k - 1) * 262 cycles of the
-  ready cycle of the run's first job.
+* A job that is ready no later than the previous job has a job time of at
+  most 262 cycles, and of 200 cycles on average over such jobs while every
+  level's history holds 16 entries. Every job of a frame end whose frames are
+  closed by then is such a job, except the first.
+* Every job finishes within 480 cycles of its ready cycle or within 262
+  cycles of the previous job's finish, whichever is later. This bounds the
+  first job of a run (a job that is ready after the previous job has
+  finished) and a job whose frame is closed while the previous job runs,
+  which still has all of its own work ahead of it.
 
-Every job still finishes before its stream's next frame end when
+Every job of a frame end is ready within ``FB_TIMEOUT`` of it, so the k-th of
+them finishes within ``FB_TIMEOUT`` + 480 + (k - 1) * 262 cycles of the frame
+end. Every job still finishes before its stream's next frame end when
 ``FB_TIMEOUT`` + 480 + 63 * 262 (``FB_TIMEOUT`` + 16,986) is at most
 ``GUARD_CYCLES``. The reset values, 13,000 and 30,000, meet it, and 13,000
 lies above the specified feedback lag of 12,288 cycles. A setting that breaks
