@@ -80,7 +80,11 @@ module mrc_alloc
   alloc_state_e state_q;
   read_kind_e read_kind_q;
   mrc_job_t job_q;
-  mrc_job_result_t result_q;
+  logic result_taken_q;
+  logic result_take;
+  logic level_go;
+  logic applied_q;  // apply step done, budget not yet started
+  logic high_in_q;  // word 1 data in
   logic is_start;
   logic slot_next;
   logic data_arrival;
@@ -99,6 +103,7 @@ module mrc_alloc
   mrc_budget_limit_t budget_limit_q;
   mrc_budget_lo_t record_lo;
   mrc_budget_hi_t record_hi;
+  mrc_budget_lo_t write_lo;
   mrc_budget_commit_t commit_read;
   mrc_budget_commit_t commit;
   logic apply_limits;
@@ -151,8 +156,8 @@ module mrc_alloc
   assign unused_inputs = ^{regs_gcfg.guard_cycles, regs_gcfg.fb_timeout, regs_gcfg.mad_max,
                            regs_gcfg.vod_max, regs_gcfg.p0_max, regs_gcfg.block_cap,
                            regs_gcfg.fallback_qp, regs_gcfg.fit_spread, regs_gcfg.xi2_share,
-                           regs_gcfg.def_model, job_q.gen, stream_word.valid, result_q.stream,
-                           result_q.frame};
+                           regs_gcfg.def_model, job_q.gen, stream_word.valid,
+                           fit_alloc_result.stream, fit_alloc_result.frame};
 
   assign is_start = (job_q.kind == JOB_START);
   assign slot_next = (ctx_phase == PHASE_BLK_WRITE);
@@ -161,7 +166,9 @@ module mrc_alloc
 
   // JOB SEQUENCE
   // A start prepares records 0 and 1 from a zero budget state. A frame job
-  // charges frame f and prepares record f + 2.
+  // charges frame f and prepares record f + 2. The descriptor is taken when
+  // idle and the fit's result only at the level read, once per job, because
+  // the back stage writes the level word before it hands the result over.
   assign shadow_arrival = regs_alloc_shadow_rvalid &&
                           (state_q == ALLOC_SHADOW_WAIT ||
                            (state_q == ALLOC_SHADOW_REQ && regs_alloc_shadow_ready));
@@ -223,7 +230,7 @@ module mrc_alloc
           state_q <= (apply_limits || apply_rate) ? ALLOC_WRITE_STREAM : ALLOC_READ_LEVEL;
         end
         ALLOC_READ_LEVEL: begin
-          if (slot_next) begin
+          if (level_go) begin
             state_q <= ALLOC_CLEAR_SUM;
           end
         end
@@ -280,11 +287,20 @@ module mrc_alloc
   end
 
   assign alloc_fit_job_ready = (state_q == ALLOC_IDLE);
-  assign alloc_fit_result_ready = (state_q == ALLOC_IDLE) && fit_alloc_result_valid;
 
-  always_ff @(posedge clk) begin
-    if (alloc_fit_result_ready) begin
-      result_q <= fit_alloc_result;
+  // RESULT
+  // A start takes its one result at record 0, and record 1 goes on without.
+  assign result_take = (state_q == ALLOC_READ_LEVEL) && !result_taken_q && fit_alloc_result_valid;
+  assign level_go = (state_q == ALLOC_READ_LEVEL) && slot_next && (result_taken_q || result_take);
+  assign alloc_fit_result_ready = result_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_taken_q <= 1'b0;
+    end else if (state_q == ALLOC_IDLE && fit_alloc_job_valid) begin
+      result_taken_q <= 1'b0;
+    end else if (result_take) begin
+      result_taken_q <= 1'b1;
     end
   end
 
@@ -314,9 +330,8 @@ module mrc_alloc
     end else begin
       if (data_arrival && read_kind_q == READ_LOW) begin
         budget_lo_q <= mrc_budget_lo_t'(ctx_alloc_rdata[$bits(mrc_budget_lo_t)-1:0]);
-        if (result_q.xoff_valid) begin
-          budget_lo_q.xoff <= result_q.xoff;
-        end
+      end else if (result_take && fit_alloc_result.xoff_valid) begin
+        budget_lo_q.xoff <= fit_alloc_result.xoff;
       end else if (state_q == ALLOC_APPLY && apply_rate) begin
         budget_lo_q.hgops_begun <= '0;
         budget_lo_q.seeded      <= '0;
@@ -410,6 +425,13 @@ module mrc_alloc
   assign record_hi = second_record_q ? budget_done_hi : budget_hi_q;
   assign record_level = level_of_position(cfg.gop_log2, record_lo.position);
 
+  // The budget unit took word 0 before the result, so the offset comes from
+  // the word as it stands.
+  always_comb begin
+    write_lo      = budget_done_lo;
+    write_lo.xoff = budget_lo_q.xoff;
+  end
+
   always_ff @(posedge clk) begin
     if (engine_start) begin
       record_level_q <= record_level;
@@ -435,9 +457,30 @@ module mrc_alloc
   );
 
   // BUDGET AND FRAME QP
-  // Both start with the level read. The QP side waits for the level word, and
-  // the budget side waits for its sensitivity before the target.
-  assign engine_start = (state_q == ALLOC_READ_LEVEL) && slot_next;
+  // A frame job starts both once the apply step is done and word 1 is in, so
+  // the charge and the HGOP split run while the job waits for its result.
+  // Without a commit, word 1 arrives two cycles after the apply step. A start
+  // begins each record with its level read. The QP side waits for the level
+  // word, and the budget side waits for its sensitivity before the target.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_q <= 1'b0;
+      high_in_q <= 1'b0;
+    end else begin
+      if (state_q == ALLOC_APPLY) begin
+        applied_q <= 1'b1;
+      end else if (engine_start) begin
+        applied_q <= 1'b0;
+      end
+      if (state_q == ALLOC_IDLE) begin
+        high_in_q <= 1'b0;
+      end else if (data_arrival && read_kind_q == READ_HIGH) begin
+        high_in_q <= 1'b1;
+      end
+    end
+  end
+
+  assign engine_start = (applied_q && high_in_q) || (is_start && level_go);
 
   mrc_alloc_budget u_budget (
       .clk           (clk),
@@ -548,7 +591,7 @@ module mrc_alloc
       alloc_ctx_req_valid_q <= (state_q == ALLOC_WRITE_STREAM || state_q == ALLOC_READ_COMMIT ||
                                 state_q == ALLOC_READ_STREAM || state_q == ALLOC_READ_LOW ||
                                 state_q == ALLOC_READ_LIMIT || state_q == ALLOC_READ_HIGH ||
-                                state_q == ALLOC_READ_LEVEL || state_q == ALLOC_CLEAR_SUM ||
+                                level_go || state_q == ALLOC_CLEAR_SUM ||
                                 state_q == ALLOC_WRITE_RECORD || state_q == ALLOC_WRITE_LOW ||
                                 state_q == ALLOC_WRITE_HIGH || state_q == ALLOC_WRITE_LIMIT ||
                                 state_q == ALLOC_WRITE_COMMIT);
@@ -558,7 +601,7 @@ module mrc_alloc
         ALLOC_READ_LOW:    read_kind_q <= READ_LOW;
         ALLOC_READ_LIMIT:  read_kind_q <= READ_LIMIT;
         ALLOC_READ_HIGH:   read_kind_q <= READ_HIGH;
-        ALLOC_READ_LEVEL:  read_kind_q <= READ_LEVEL;
+        ALLOC_READ_LEVEL:  read_kind_q <= level_go ? READ_LEVEL : READ_NONE;
         default:           read_kind_q <= READ_NONE;
       endcase
     end else begin
@@ -617,7 +660,7 @@ module mrc_alloc
           alloc_ctx_req_q.write <= 1'b1;
           alloc_ctx_req_q.bank  <= BANK_BUDGET;
           alloc_ctx_req_q.addr  <= CTX_ADDR_W'({job_q.stream, WORD_LOW});
-          alloc_ctx_req_q.wdata <= WORD_W'(budget_done_lo);
+          alloc_ctx_req_q.wdata <= WORD_W'(write_lo);
         end
         ALLOC_WRITE_HIGH: begin
           alloc_ctx_req_q.write <= 1'b1;
