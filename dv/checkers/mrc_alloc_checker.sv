@@ -3,44 +3,48 @@ module mrc_alloc_checker
   import mrc_pkg::*;
   import mrc_alloc_pkg::*;
 #(
-    parameter int unsigned JOB_CYCLES_MAX = 262  // longest frame job, hand-off to done
+    parameter int unsigned JOB_CYCLES_MAX = 262  // longest frame job, its own work
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic           [           1:0]               ctx_phase,
-    input logic                                          alloc_ctx_req_valid,
-    input mrc_ctx_req_t                                  alloc_ctx_req,
-    input logic                                          fit_alloc_job_valid,
-    input mrc_job_t                                      fit_alloc_job,
-    input logic                                          alloc_fit_job_ready,
-    input logic                                          alloc_fit_job_done_valid,
-    input logic           [  STREAM_W-1:0]               alloc_fit_job_done_stream,
-    input logic                                          alloc_regs_shadow_valid,
-    input logic                                          alloc_ledger_update_valid,
-    input logic                                          alloc_regs_job_done_valid,
-    input logic           [  STREAM_W-1:0]               alloc_regs_job_done_stream,
-    input logic                                          alloc_regs_commit_done_valid,
-    input logic           [  STREAM_W-1:0]               alloc_regs_commit_done_stream,
-    input logic                                          commit_report,
-    input logic                                          commit_held,
-    input logic                                          budget_done_valid,
-    input mrc_budget_lo_t                                budget_done_lo,
-    input logic                                          share_write,
-    input logic           [   LEVEL_W-1:0]               share_level,
-    input logic                                          adjust_valid,
-    input logic           [   LEVEL_W-1:0]               adjust_level,
-    input logic           [   LEVEL_W-1:0]               record_level,
-    input logic           [      QP_W-1:0]               qp_step,
-    input logic           [           3:0]               target_spread,
-    input logic                                          target_valid,
-    input logic           [  TARGET_W-1:0]               target,
-    input logic           [NUM_LEVELS-1:0][TARGET_W-1:0] even,
-    input logic                                          qp_valid,
-    input logic           [      QP_W-1:0]               frame_qp,
-    input logic           [      QP_W-1:0]               qp_min,
-    input logic           [      QP_W-1:0]               qp_max,
-    input logic                                          prev_valid,
-    input logic           [      QP_W-1:0]               prev_qp
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic            [           1:0]               ctx_phase,
+    input logic                                           alloc_ctx_req_valid,
+    input mrc_ctx_req_t                                   alloc_ctx_req,
+    input logic                                           fit_alloc_job_valid,
+    input mrc_job_t                                       fit_alloc_job,
+    input logic                                           alloc_fit_job_ready,
+    input logic                                           fit_alloc_result_valid,
+    input mrc_job_result_t                                fit_alloc_result,
+    input logic                                           alloc_fit_result_ready,
+    input logic                                           result_wait,
+    input logic                                           alloc_fit_job_done_valid,
+    input logic            [  STREAM_W-1:0]               alloc_fit_job_done_stream,
+    input logic                                           alloc_regs_shadow_valid,
+    input logic                                           alloc_ledger_update_valid,
+    input logic                                           alloc_regs_job_done_valid,
+    input logic            [  STREAM_W-1:0]               alloc_regs_job_done_stream,
+    input logic                                           alloc_regs_commit_done_valid,
+    input logic            [  STREAM_W-1:0]               alloc_regs_commit_done_stream,
+    input logic                                           commit_report,
+    input logic                                           commit_held,
+    input logic                                           budget_done_valid,
+    input mrc_budget_lo_t                                 budget_done_lo,
+    input logic                                           share_write,
+    input logic            [   LEVEL_W-1:0]               share_level,
+    input logic                                           adjust_valid,
+    input logic            [   LEVEL_W-1:0]               adjust_level,
+    input logic            [   LEVEL_W-1:0]               record_level,
+    input logic            [      QP_W-1:0]               qp_step,
+    input logic            [           3:0]               target_spread,
+    input logic                                           target_valid,
+    input logic            [  TARGET_W-1:0]               target,
+    input logic            [NUM_LEVELS-1:0][TARGET_W-1:0] even,
+    input logic                                           qp_valid,
+    input logic            [      QP_W-1:0]               frame_qp,
+    input logic            [      QP_W-1:0]               qp_min,
+    input logic            [      QP_W-1:0]               qp_max,
+    input logic                                           prev_valid,
+    input logic            [      QP_W-1:0]               prev_qp
 );
 
   logic armed;
@@ -52,28 +56,44 @@ module mrc_alloc_checker
   );
 
   // JOB TRACKING
+  // A job's own cycles run from its hand-off to its done, less those spent
+  // at the level read waiting for a result that the fit has not yet loaded.
   logic handoff;
+  logic take;
+  logic idle_wait;
   logic busy_q;
   mrc_job_t job_q;
+  logic taken_q;
+  mrc_job_result_t result_q;
   int unsigned cycles_q;
+  int unsigned waited_q;
   longint unsigned frame_jobs_q;
   longint unsigned frame_cycles_q;
   int unsigned longest_q;
+  int unsigned longest_wait_q;
 
   mrc_fparam_t written_record;
+  mrc_budget_lo_t written_lo;
 
   assign handoff = fit_alloc_job_valid && alloc_fit_job_ready;
+  assign take = fit_alloc_result_valid && alloc_fit_result_ready;
+  assign idle_wait = result_wait && !fit_alloc_result_valid;
   assign written_record = mrc_fparam_t'(alloc_ctx_req.wdata[$bits(mrc_fparam_t)-1:0]);
+  assign written_lo = mrc_budget_lo_t'(alloc_ctx_req.wdata[$bits(mrc_budget_lo_t)-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q   <= 1'b0;
       cycles_q <= 0;
+      waited_q <= 0;
     end else if (handoff) begin
       busy_q   <= 1'b1;
       cycles_q <= 1;
+      waited_q <= 0;
     end else if (alloc_fit_job_done_valid) begin
       busy_q <= 1'b0;
+    end else if (busy_q && idle_wait) begin
+      waited_q <= waited_q + 1;
     end else if (busy_q) begin
       cycles_q <= cycles_q + 1;
     end
@@ -83,6 +103,19 @@ module mrc_alloc_checker
     if (handoff) begin
       job_q <= fit_alloc_job;
     end
+    if (take) begin
+      result_q <= fit_alloc_result;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+    end else if (handoff) begin
+      taken_q <= 1'b0;
+    end else if (take) begin
+      taken_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,11 +123,15 @@ module mrc_alloc_checker
       frame_jobs_q   <= 0;
       frame_cycles_q <= 0;
       longest_q      <= 0;
+      longest_wait_q <= 0;
     end else if (alloc_fit_job_done_valid && busy_q && job_q.kind == JOB_FRAME) begin
       frame_jobs_q   <= frame_jobs_q + 1;
       frame_cycles_q <= frame_cycles_q + longint'(cycles_q);
       if (cycles_q > longest_q) begin
         longest_q <= cycles_q;
+      end
+      if (waited_q > longest_wait_q) begin
+        longest_wait_q <= waited_q;
       end
     end
   end
@@ -103,6 +140,8 @@ module mrc_alloc_checker
     if (frame_jobs_q != 0) begin
       $display("mrc_alloc_checker: %0d frame jobs, %0d cycles on average, %0d at most",
                frame_jobs_q, frame_cycles_q / frame_jobs_q, longest_q);
+      $display("mrc_alloc_checker: a frame job waited at most %0d cycles for its result",
+               longest_wait_q);
     end
   end
 
@@ -127,10 +166,50 @@ module mrc_alloc_checker
       busy_q && job_q.kind == JOB_FRAME |-> cycles_q <= JOB_CYCLES_MAX)
   else
     $error(
-        "mrc_alloc_checker: job of stream %0d frame %0d runs past %0d cycles",
+        "mrc_alloc_checker: job of stream %0d frame %0d works past %0d cycles",
         job_q.stream,
         job_q.frame,
         JOB_CYCLES_MAX
+    );
+
+  // RESULT
+  assert property (@(posedge clk) disable iff (!armed) take |-> busy_q && !taken_q && !handoff)
+  else $error("mrc_alloc_checker: result taken with no job in work that still lacks one");
+
+  assert property (@(posedge clk) disable iff (!armed)
+      take |-> fit_alloc_result.stream == job_q.stream && fit_alloc_result.frame == job_q.frame)
+  else
+    $error(
+        "mrc_alloc_checker: result of stream %0d frame %0d taken by the job of stream %0d frame %0d",
+        fit_alloc_result.stream,
+        fit_alloc_result.frame,
+        job_q.stream,
+        job_q.frame
+    );
+
+  assert property (@(posedge clk) disable iff (!armed) alloc_fit_job_done_valid |-> taken_q)
+  else $error("mrc_alloc_checker: job of stream %0d done without its result", job_q.stream);
+
+  // A start runs no fit, so its result carries no offset.
+  assert property (@(posedge clk) disable iff (!armed)
+      take && job_q.kind == JOB_START |-> !fit_alloc_result.xoff_valid)
+  else $error("mrc_alloc_checker: start of stream %0d takes a model offset", job_q.stream);
+
+  // The back stage writes the level word before it loads the result.
+  assert property (@(posedge clk) disable iff (!armed)
+      alloc_ctx_req_valid && !alloc_ctx_req.write && alloc_ctx_req.bank == BANK_LEVEL |-> taken_q)
+  else $error("mrc_alloc_checker: level read of stream %0d before its result", job_q.stream);
+
+  assert property (@(posedge clk) disable iff (!armed)
+      alloc_ctx_req_valid && alloc_ctx_req.write && alloc_ctx_req.bank == BANK_BUDGET &&
+      alloc_ctx_req.addr[1:0] == WORD_LOW && taken_q && result_q.xoff_valid
+      |-> written_lo.xoff == result_q.xoff)
+  else
+    $error(
+        "mrc_alloc_checker: word 0 of stream %0d written with offset %0d, result gave %0d",
+        job_q.stream,
+        written_lo.xoff,
+        result_q.xoff
     );
 
   // CONTEXT ACCESS
@@ -267,6 +346,10 @@ bind mrc_alloc mrc_alloc_checker u_mrc_alloc_checker (
     .fit_alloc_job_valid          (fit_alloc_job_valid),
     .fit_alloc_job                (fit_alloc_job),
     .alloc_fit_job_ready          (alloc_fit_job_ready),
+    .fit_alloc_result_valid       (fit_alloc_result_valid),
+    .fit_alloc_result             (fit_alloc_result),
+    .alloc_fit_result_ready       (alloc_fit_result_ready),
+    .result_wait                  (state_q == ALLOC_READ_LEVEL && !result_taken_q),
     .alloc_fit_job_done_valid     (alloc_fit_job_done_valid),
     .alloc_fit_job_done_stream    (alloc_fit_job_done_stream),
     .alloc_regs_shadow_valid      (alloc_regs_shadow_valid),
