@@ -2,7 +2,8 @@
 module mrc_div_iter #(
     parameter  int unsigned DIVIDEND_W = 36,
     parameter  int unsigned DIVISOR_W  = 18,
-    localparam int unsigned STEPS      = DIVIDEND_W / 2,
+    parameter  int unsigned QUOTIENT_W = DIVIDEND_W,
+    localparam int unsigned STEPS      = QUOTIENT_W / 2,
     localparam int unsigned STEP_W     = $clog2(STEPS + 1)
 ) (
     input  logic                  clk,
@@ -11,23 +12,24 @@ module mrc_div_iter #(
     input  logic [DIVIDEND_W-1:0] start_dividend,
     input  logic [ DIVISOR_W-1:0] start_divisor,
     output logic                  busy,
-    output logic [DIVIDEND_W-1:0] quotient
+    output logic [QUOTIENT_W-1:0] quotient
 );
 
   // The partial remainder stays below the divisor, so four times it plus the
   // next digit fits in two more bits.
   localparam int unsigned PARTIAL_W = DIVISOR_W + 2;
 
-  if (DIVIDEND_W % 2 != 0) begin : g_width_check
-    $error("mrc_div_iter: DIVIDEND_W must be even");
+  if (QUOTIENT_W % 2 != 0 || QUOTIENT_W > DIVIDEND_W) begin : g_width_check
+    $error("mrc_div_iter: QUOTIENT_W must be even and at most DIVIDEND_W");
   end
 
   logic [STEP_W-1:0] steps_left_q;
   logic [DIVISOR_W-1:0] partial_q;
-  logic [DIVIDEND_W-1:0] shift_q;  // dividend digits out at the top, quotient digits in below
+  logic [QUOTIENT_W-1:0] shift_q;  // dividend digits out at the top, quotient digits in below
   logic [PARTIAL_W-1:0] divisor1_q;
   logic [PARTIAL_W-1:0] divisor2_q;
   logic [PARTIAL_W-1:0] divisor3_q;
+  logic [DIVISOR_W-1:0] start_partial;
 
   logic [PARTIAL_W-1:0] trial;
   logic [PARTIAL_W:0] diff1;
@@ -38,6 +40,15 @@ module mrc_div_iter #(
   // A step leaves a remainder below the divisor, so the top two bits are zero.
   logic [PARTIAL_W-1:0] partial_next;
   // verilator lint_on UNUSEDSIGNAL
+
+  // PARTIAL REMAINDER
+  // A short quotient starts from the dividend's bits above it. The caller
+  // keeps them below the divisor, so they fit the partial remainder.
+  if (QUOTIENT_W < DIVIDEND_W) begin : g_short
+    assign start_partial = DIVISOR_W'(start_dividend >> QUOTIENT_W);
+  end else begin : g_full
+    assign start_partial = '0;
+  end
 
   // STEP CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,7 +62,7 @@ module mrc_div_iter #(
   end
 
   // DIGIT SELECTION
-  assign trial = {partial_q, shift_q[DIVIDEND_W-1-:2]};
+  assign trial = {partial_q, shift_q[QUOTIENT_W-1-:2]};
   assign diff1 = {1'b0, trial} - {1'b0, divisor1_q};
   assign diff2 = {1'b0, trial} - {1'b0, divisor2_q};
   assign diff3 = {1'b0, trial} - {1'b0, divisor3_q};
@@ -75,14 +86,14 @@ module mrc_div_iter #(
   // DATAPATH
   always_ff @(posedge clk) begin
     if (start_valid) begin
-      partial_q  <= '0;
-      shift_q    <= start_dividend;
+      partial_q  <= start_partial;
+      shift_q    <= start_dividend[QUOTIENT_W-1:0];
       divisor1_q <= PARTIAL_W'(start_divisor);
       divisor2_q <= PARTIAL_W'(start_divisor) << 1;
       divisor3_q <= PARTIAL_W'(start_divisor) + (PARTIAL_W'(start_divisor) << 1);
     end else if (steps_left_q != '0) begin
       partial_q <= partial_next[DIVISOR_W-1:0];
-      shift_q   <= {shift_q[DIVIDEND_W-3:0], digit};
+      shift_q   <= {shift_q[QUOTIENT_W-3:0], digit};
     end
   end
 
