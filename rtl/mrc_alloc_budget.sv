@@ -43,6 +43,7 @@ module mrc_alloc_budget
   localparam int unsigned UNIFORM_DIV_W = 46;
   localparam int unsigned RATIO_DIV_W = 76;
   localparam int unsigned RATIO_DEN_W = 32;
+  localparam int unsigned RATIO_QUOTIENT_W = 32;
   localparam int unsigned EXP_W = 16;  // EXP2_TAB stays below 2^16
   localparam int unsigned RATIO_MAG_W = 45;  // a positive Rem
   localparam int unsigned DIFF_W = SENS_W + 1;
@@ -245,7 +246,9 @@ module mrc_alloc_budget
   logic [UNIFORM_DIV_W-1:0] uniform_quotient;
   logic ratio_start;
   logic ratio_busy;
-  logic [RATIO_DIV_W-1:0] ratio_quotient;
+  logic [RATIO_DIV_W-1:0] ratio_dividend;
+  logic ratio_saturate_q;  // quotient of 2^32 or more
+  logic [RATIO_QUOTIENT_W-1:0] ratio_quotient;
   logic [TARGET_W-1:0] target_q;
   logic target_valid_q;
 
@@ -334,16 +337,30 @@ module mrc_alloc_budget
   logic unused_bits;
   assign unused_bits = exp_value[EXP_W];
 
+  // RATIO DIVIDE
+  // The target saturates below 2^31, so only the low 32 quotient bits are
+  // formed. A dividend whose bits above them reach the divisor gives a
+  // quotient of 2^32 or more. That test only goes into a register, to keep it
+  // off the divider's start, so the divider still runs on such a dividend and
+  // its quotient is not used.
   assign ratio_start = (state_q == BUDGET_RATIO_START);
+  assign ratio_dividend = ratio_product_q << exp_shift_q;
+
+  always_ff @(posedge clk) begin
+    if (ratio_start) begin
+      ratio_saturate_q <= (ratio_dividend >> RATIO_QUOTIENT_W) >= RATIO_DIV_W'(ratio_den_q);
+    end
+  end
 
   mrc_div_iter #(
       .DIVIDEND_W(RATIO_DIV_W),
-      .DIVISOR_W (RATIO_DEN_W)
+      .DIVISOR_W (RATIO_DEN_W),
+      .QUOTIENT_W(RATIO_QUOTIENT_W)
   ) u_ratio_div (
       .clk           (clk),
       .rst_n         (rst_n),
       .start_valid   (ratio_start),
-      .start_dividend(ratio_product_q << exp_shift_q),
+      .start_dividend(ratio_dividend),
       .start_divisor (ratio_den_q),
       .busy          (ratio_busy),
       .quotient      (ratio_quotient)
@@ -378,8 +395,8 @@ module mrc_alloc_budget
       target_q <= (uniform_quotient > UNIFORM_DIV_W'(TARGET_MAX)) ? TARGET_MAX :
                                                                    TARGET_W'(uniform_quotient);
     end else if (state_q == BUDGET_RATIO && !ratio_busy) begin
-      target_q <= (ratio_quotient > RATIO_DIV_W'(TARGET_MAX)) ? TARGET_MAX :
-                                                               TARGET_W'(ratio_quotient);
+      target_q <= (ratio_saturate_q || ratio_quotient > RATIO_QUOTIENT_W'(TARGET_MAX)) ?
+          TARGET_MAX : TARGET_W'(ratio_quotient);
     end else if (state_q == BUDGET_BOUND) begin
       if (target_q < bound_low_q) begin
         target_q <= bound_low_q;
