@@ -25,7 +25,7 @@ MD_TB_LIST := dv/md_tb.f
 MD_MODEL_LIST := dv/md_model.list
 MD_TEST_LIST := dv/tests/md_list
 MD_KNOWN_ISSUES := dv/tests/md_known_issues
-BENCHES := blk sqrt div fit md_lane
+BENCHES := blk sqrt div div_iter fit md_lane
 # C sources of a testbench of dv/unit that calls a model
 BENCH_C_md_lane := dv/model/mrc_md_model.c
 RUN_TESTS := python3 dv/run_tests.py
