@@ -109,7 +109,9 @@ module mrc_ctx
 
   // ACCESS SELECT
   // A client request outside its own phase is ignored, so a misbehaving client
-  // can never reach a bank that another client owns in that cycle.
+  // can never reach a bank that another client owns in that cycle. The block
+  // path uses only the frame parameter and frame sum banks, so the fit may reach
+  // the history bank in both block phases as well as in its own.
   assign blk_read = blk_ctx_rd_valid && (ctx_phase_q == PHASE_BLK_READ);
   assign blk_write = blk_ctx_wr_valid && (ctx_phase_q == PHASE_BLK_WRITE);
 
@@ -138,6 +140,7 @@ module mrc_ctx
         shared_valid = fit_ctx_req_valid;
       end
       default: begin
+        shared_valid = fit_ctx_req_valid && (fit_ctx_req.bank == BANK_HIST);
       end
     endcase
   end

@@ -11,8 +11,12 @@ module mrc_ctx_checker
     input mrc_bank_e                  alloc_ctx_bank,
     input logic      [CTX_ADDR_W-1:0] alloc_ctx_addr,
     input logic                       fit_ctx_req_valid,
+    input logic                       fit_ctx_write,
     input mrc_bank_e                  fit_ctx_bank,
     input logic      [CTX_ADDR_W-1:0] fit_ctx_addr,
+    input logic                       fit_write_taken,
+    input logic                       fit_rdata_load,
+    input mrc_bank_e                  fit_rdata_bank,
     input logic                       regs_ctx_dbg_valid,
     input mrc_bank_e                  regs_ctx_dbg_bank,
     input logic      [CTX_ADDR_W-1:0] regs_ctx_dbg_addr,
@@ -31,11 +35,19 @@ module mrc_ctx_checker
   localparam int unsigned BANK_COUNT = 6;
 
   logic debug_take;
+  logic fit_phase_open;
+  logic fit_read;
   logic [BANK_COUNT-1:0][2:0] bank_users;
   logic [1:0] phase_past_q;
   logic phase_past_valid_q;
 
   assign debug_take = regs_ctx_dbg_valid && ctx_regs_dbg_ready;
+
+  // The fit reaches the history bank in every phase but the alloc phase, and
+  // every other bank in its own phase only.
+  assign fit_phase_open = (ctx_phase == PHASE_FIT) ||
+                          (fit_ctx_bank == BANK_HIST && ctx_phase != PHASE_ALLOC);
+  assign fit_read = fit_ctx_req_valid && !fit_ctx_write && fit_phase_open;
 
   function automatic logic in_range(mrc_bank_e bank, logic [CTX_ADDR_W-1:0] addr);
     case (bank)
@@ -107,8 +119,8 @@ module mrc_ctx_checker
   else $error("mrc_ctx_checker: alloc access in phase %0d", ctx_phase);
 
   a_fit_phase :
-  assert property (@(posedge clk) disable iff (!armed) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
-  else $error("mrc_ctx_checker: fit access in phase %0d", ctx_phase);
+  assert property (@(posedge clk) disable iff (!armed) fit_ctx_req_valid |-> fit_phase_open)
+  else $error("mrc_ctx_checker: fit access to bank %0d in phase %0d", fit_ctx_bank, ctx_phase);
 
   a_debug_phase :
   assert property (@(posedge clk) disable iff (!armed)
@@ -137,6 +149,57 @@ module mrc_ctx_checker
       fit_ctx_bank, fit_ctx_addr
   ))
   else $error("mrc_ctx_checker: fit bank %0d word %0d out of range", fit_ctx_bank, fit_ctx_addr);
+
+  // FIT READ DATA
+  // The fit may read in three cycles of four, so every fit read must load the
+  // fit's data register once, in the cycle after the read, with the word of the
+  // bank it named, and no other cycle may load it. An out-of-range read names
+  // no bank and returns zero.
+  logic fit_read_q;
+  mrc_bank_e fit_read_bank_q;
+  logic fit_read_in_range_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_read_q <= 1'b0;
+    end else begin
+      fit_read_q <= fit_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fit_read_bank_q     <= fit_ctx_bank;
+    fit_read_in_range_q <= in_range(fit_ctx_bank, fit_ctx_addr);
+  end
+
+  a_fit_read_returns :
+  assert property (@(posedge clk) disable iff (!armed) fit_rdata_load == fit_read_q)
+  else
+    $error(
+        "mrc_ctx_checker: fit data register %0s",
+        fit_read_q ? "not loaded for a fit read" : "loaded without a fit read"
+    );
+
+  a_fit_read_bank :
+  assert property (@(posedge clk) disable iff (!armed)
+      fit_read_q && fit_read_in_range_q |-> fit_rdata_bank == fit_read_bank_q)
+  else
+    $error(
+        "mrc_ctx_checker: fit read of bank %0d returned the word of bank %0d",
+        fit_read_bank_q,
+        fit_rdata_bank
+    );
+
+  // Fit writes in an open phase
+  a_fit_write_taken :
+  assert property (@(posedge clk) disable iff (!armed)
+      fit_ctx_req_valid && fit_ctx_write && fit_phase_open && in_range(
+      fit_ctx_bank, fit_ctx_addr
+  ) |-> fit_write_taken)
+  else
+    $error(
+        "mrc_ctx_checker: fit write to bank %0d in phase %0d not taken", fit_ctx_bank, ctx_phase
+    );
 
   // DEBUG HANDSHAKE
   a_debug_held :
@@ -169,8 +232,12 @@ bind mrc_ctx mrc_ctx_checker u_mrc_ctx_checker (
     .alloc_ctx_bank     (alloc_ctx_req.bank),
     .alloc_ctx_addr     (alloc_ctx_req.addr),
     .fit_ctx_req_valid  (fit_ctx_req_valid),
+    .fit_ctx_write      (fit_ctx_req.write),
     .fit_ctx_bank       (fit_ctx_req.bank),
     .fit_ctx_addr       (fit_ctx_req.addr),
+    .fit_write_taken    (shared_access && shared_req.write && shared_client == CLIENT_FIT),
+    .fit_rdata_load     (shared_read_q && shared_client_q == CLIENT_FIT),
+    .fit_rdata_bank     (shared_bank_q),
     .regs_ctx_dbg_valid (regs_ctx_dbg_valid),
     .regs_ctx_dbg_bank  (regs_ctx_dbg_bank),
     .regs_ctx_dbg_addr  (regs_ctx_dbg_addr),
