@@ -65,8 +65,7 @@ module mrc_fit
     FIT_READ_SUM,
     FIT_READ_LEVEL,
     FIT_WAIT_LEVEL,
-    FIT_READ_HIST,
-    FIT_WRITE_HIST,
+    FIT_HISTORY,
     FIT_FILL,
     FIT_INIT_LEVELS,
     FIT_QUEUE
@@ -114,7 +113,9 @@ module mrc_fit
   logic job_stale;
   logic job_drop;
   logic slot_next;
+  logic hist_next;
   logic front_slot;
+  logic front_hist_slot;
   logic query_sent_q;
   logic signed [FBITS_W-1:0] frame_bits_q;
   logic [LEVEL_W-1:0] level_q;
@@ -132,7 +133,10 @@ module mrc_fit
   logic hist_reads_done;
   logic [4:0] filled_q;
   logic front_half_q;
+  logic hist_read;
   logic hist_write;
+  logic new_fed_q;  // new entry is in the terms pipe
+  logic new_feed;
   logic fit_job;
   logic engine_enter;
   logic back_enter;
@@ -197,6 +201,8 @@ module mrc_fit
   logic fit_ctx_req_valid_q;
   mrc_ctx_req_t fit_ctx_req_q;
   logic front_request;
+  logic hist_request;
+  logic request_load;
   logic fit_ledger_query_valid_q;
   logic fit_alloc_job_valid_q;
   mrc_job_t fit_alloc_job_q;
@@ -229,10 +235,14 @@ module mrc_fit
   assign pick_take = pick_valid && (state_q == FIT_IDLE);
 
   // JOB SEQUENCE
-  // The level write of the back stage takes the ctx slot when both want it.
+  // The fit phase comes next when slot_next is high, and the history bank is
+  // open to the fit in the two block phases after it as well. The level write
+  // of the back stage takes the fit phase when the front end also wants it.
   assign slot_next = (ctx_phase == PHASE_ALLOC);
+  assign hist_next = (ctx_phase != PHASE_BLK_WRITE);
   assign back_write = (back_state_q == BACK_WRITE_LEVEL);
   assign front_slot = slot_next && !back_write;
+  assign front_hist_slot = hist_next && !(slot_next && back_write);
   assign job_stale = (job_q.gen != regs_stream_gen[PICK_W'(job_q.stream)]);
   assign job_drop = (state_q == FIT_CHECK || state_q == FIT_POLL) && job_stale;
 
@@ -243,7 +253,9 @@ module mrc_fit
   assign sum_usable = sum_word.valid && (sum_word.frame == job_q.frame) && (sum_word.count != '0);
 
   assign hist_reads_done = (hist_index_q == older_q);
-  assign hist_write = front_slot && (state_q == FIT_WRITE_HIST) && !average_busy;
+  assign hist_read = front_hist_slot && (state_q == FIT_HISTORY) && !hist_reads_done;
+  assign hist_write = front_hist_slot && (state_q == FIT_HISTORY) && hist_reads_done &&
+                      !average_busy;
 
   // A job with no fit goes straight to the back stage, but only behind an
   // empty engine stage, so that jobs reach mrc_alloc in queue order.
@@ -296,15 +308,10 @@ module mrc_fit
         end
         FIT_WAIT_LEVEL: begin
           if (read_arrival && read_kind_q[1] == READ_LEVEL) begin
-            state_q <= sum_usable_q ? FIT_READ_HIST : FIT_QUEUE;
+            state_q <= sum_usable_q ? FIT_HISTORY : FIT_QUEUE;
           end
         end
-        FIT_READ_HIST: begin
-          if (hist_reads_done) begin
-            state_q <= FIT_WRITE_HIST;
-          end
-        end
-        FIT_WRITE_HIST: begin
+        FIT_HISTORY: begin
           if (hist_write) begin
             state_q <= FIT_FILL;
           end
@@ -445,8 +452,8 @@ module mrc_fit
   end
 
   // HISTORY READS
-  // The fit takes the older entries oldest first, then the new one, which is
-  // written over the oldest slot when the ring is full.
+  // The fit reads the older entries oldest first, then writes the new one, over
+  // the oldest slot when the ring is full.
   assign hist_base = (CTX_ADDR_W'(job_q.stream) << 6) + (CTX_ADDR_W'(job_q.stream) << 4) +
                      (CTX_ADDR_W'(level_q) << 4);
   assign hist_slot = level_word_q.hist_next - older_q + hist_index_q;
@@ -454,12 +461,27 @@ module mrc_fit
   always_ff @(posedge clk) begin
     if (state_q == FIT_WAIT_LEVEL) begin
       hist_index_q <= '0;
-    end else if (state_q == FIT_READ_HIST && front_slot && !hist_reads_done) begin
+    end else if (hist_read) begin
       hist_index_q <= hist_index_q + 1'b1;
     end
   end
 
   // FIT TERMS
+  // Older entries arrive in up to three cycles of four, and the new entry takes
+  // the first cycle without an arrival once the averages are done.
+  assign new_feed = (state_q == FIT_HISTORY || state_q == FIT_FILL) && !average_busy &&
+                    !new_fed_q && !read_arrival;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_fed_q <= 1'b0;
+    end else if (state_q == FIT_CHECK) begin
+      new_fed_q <= 1'b0;
+    end else if (new_feed) begin
+      new_fed_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     terms_valid = 1'b0;
     terms_addr  = {front_half_q, 4'd0};
@@ -467,7 +489,7 @@ module mrc_fit
     if (read_arrival && read_kind_q[1] == READ_HIST) begin
       terms_valid = 1'b1;
       terms_addr  = {front_half_q, read_entry_q[1]};
-    end else if (hist_write) begin
+    end else if (new_feed) begin
       terms_valid = 1'b1;
       terms_addr  = {front_half_q, older_q};
       terms_entry = hist_entry;
@@ -655,31 +677,34 @@ module mrc_fit
   end
 
   // CTX REQUESTS
-  // Requests are loaded in the alloc phase and go out in the fit phase.
+  // Each request is loaded in the cycle before its phase. History accesses go
+  // out in the fit and both block phases, every other access in the fit phase.
   always_comb begin
     case (state_q)
       FIT_READ_RECORD, FIT_READ_SUM, FIT_READ_LEVEL, FIT_INIT_LEVELS: front_request = 1'b1;
-      FIT_READ_HIST: front_request = !hist_reads_done;
-      FIT_WRITE_HIST: front_request = !average_busy;
       default: front_request = 1'b0;
     endcase
   end
+
+  assign hist_request = (state_q == FIT_HISTORY) && (!hist_reads_done || !average_busy);
+  assign request_load = (slot_next && (back_write || front_request)) ||
+                        (front_hist_slot && hist_request);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fit_ctx_req_valid_q <= 1'b0;
     end else begin
-      fit_ctx_req_valid_q <= slot_next && (back_write || front_request);
+      fit_ctx_req_valid_q <= request_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slot_next) begin
+    if (hist_next) begin
       fit_ctx_req_q.write <= 1'b0;
       fit_ctx_req_q.wdata <= '0;
       request_kind_q      <= READ_RECORD;
       request_entry_q     <= hist_index_q;
-      if (back_write) begin
+      if (slot_next && back_write) begin
         fit_ctx_req_q.write <= 1'b1;
         fit_ctx_req_q.bank  <= BANK_LEVEL;
         fit_ctx_req_q.addr  <= CTX_ADDR_W'({back_job_q.stream, back_level_q});
@@ -700,16 +725,16 @@ module mrc_fit
             fit_ctx_req_q.bank <= BANK_LEVEL;
             fit_ctx_req_q.addr <= CTX_ADDR_W'({job_q.stream, level_q});
           end
-          FIT_READ_HIST: begin
-            request_kind_q     <= READ_HIST;
+          FIT_HISTORY: begin
             fit_ctx_req_q.bank <= BANK_HIST;
-            fit_ctx_req_q.addr <= hist_base + CTX_ADDR_W'(hist_slot);
-          end
-          FIT_WRITE_HIST: begin
-            fit_ctx_req_q.write <= 1'b1;
-            fit_ctx_req_q.bank  <= BANK_HIST;
-            fit_ctx_req_q.addr  <= hist_base + CTX_ADDR_W'(level_word_q.hist_next);
-            fit_ctx_req_q.wdata <= WORD_W'(hist_entry);
+            if (!hist_reads_done) begin
+              request_kind_q     <= READ_HIST;
+              fit_ctx_req_q.addr <= hist_base + CTX_ADDR_W'(hist_slot);
+            end else begin
+              fit_ctx_req_q.write <= 1'b1;
+              fit_ctx_req_q.addr  <= hist_base + CTX_ADDR_W'(level_word_q.hist_next);
+              fit_ctx_req_q.wdata <= WORD_W'(hist_entry);
+            end
           end
           FIT_INIT_LEVELS: begin
             fit_ctx_req_q.write <= 1'b1;

@@ -41,6 +41,9 @@ module mrc_fit_checker
     input logic                                        handoff_load,
     input logic                                        fill_valid,
     input logic                                        fill_half,
+    input logic         [            3:0]              fill_entry,
+    input logic         [            4:0]              engine_start_count,
+    input logic                                        front_filling,
     input logic                                        engine_half,
     input mrc_model_t                                  engine_start_model,
     input logic                                        engine_start,
@@ -52,6 +55,7 @@ module mrc_fit_checker
     input logic                                        record_arrival,
     input mrc_fparam_t                                 record_word,
     input logic         [    FRAME_W-1:0]              job_frame,
+    input logic                                        back_level_pending,
     input logic                                        back_level_write,
     input logic                                        start_level_write,
     input logic                                        log_xi1_lookup,
@@ -336,6 +340,54 @@ module mrc_fit_checker
       engine_start |=> engine_half == fill_half_q)
   else $error("mrc_fit_checker: fit started on half %0d, the job filled the other", engine_half);
 
+  // BUFFER ENTRIES
+  // The older entries come back from the history bank in up to three cycles of
+  // four, and the new entry goes in between them, so each entry of the job is
+  // counted here. A fit starts on entries 0 to n - 1, each filled once.
+  logic [HISTORY_DEPTH-1:0] filled_entries_q;
+  logic [HISTORY_DEPTH-1:0] start_entries;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_entries_q <= '0;
+    end else if (engine_start) begin
+      filled_entries_q <= '0;
+    end else if (fill_valid) begin
+      filled_entries_q[fill_entry] <= 1'b1;
+    end
+  end
+
+  assign start_entries = HISTORY_DEPTH'((32'd1 << engine_start_count) - 32'd1);
+
+  a_fill_once :
+  assert property (@(posedge clk) disable iff (!armed)
+      fill_valid |-> !filled_entries_q[fill_entry] && !engine_start)
+  else $error("mrc_fit_checker: buffer entry %0d filled twice for one job", fill_entry);
+
+  // After the history write the last older entry arrives within 3 cycles, the
+  // new entry goes in by then, and the terms pipe takes 9 more. An entry lost
+  // between the reads and the terms pipe leaves the front end filling for good.
+  localparam int unsigned FILL_CYCLES_MAX = 16;
+
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (!armed) $rose(
+      front_filling
+  ) |-> ##[1:FILL_CYCLES_MAX] !front_filling)
+  else
+    $error(
+        "mrc_fit_checker: buffer fill not done %0d cycles after the history write", FILL_CYCLES_MAX
+    );
+
+  a_fill_complete :
+  assert property (@(posedge clk) disable iff (!armed)
+      engine_start |-> filled_entries_q == start_entries)
+  else
+    $error(
+        "mrc_fit_checker: fit of %0d entries started with entries %h filled",
+        engine_start_count,
+        filled_entries_q
+    );
+
   // SHARED LOG2 TABLE
   a_log_table_shared :
   assert property (@(posedge clk) disable iff (!armed) !(log_xi1_lookup && log_offset_lookup))
@@ -448,6 +500,13 @@ module mrc_fit_checker
       level_write |-> back_level_write || start_level_write)
   else $error("mrc_fit_checker: level word written outside the back stage and stream start");
 
+  // The back stage's level write has the first fit phase, whatever history
+  // access the front end has for it.
+  a_level_write_first :
+  assert property (@(posedge clk) disable iff (!armed)
+      back_level_pending && ctx_phase == PHASE_ALLOC |=> level_write)
+  else $error("mrc_fit_checker: back stage level write not in the next fit phase");
+
   // The job takes its frame's level from the frame's own record, which job
   // f - 2 or the start wrote and job f has not yet replaced.
   a_record_of_frame :
@@ -463,8 +522,10 @@ module mrc_fit_checker
 
   // CTX AND LEDGER
   a_fit_phase :
-  assert property (@(posedge clk) disable iff (!armed) fit_ctx_req_valid |-> ctx_phase == PHASE_FIT)
-  else $error("mrc_fit_checker: ctx access in phase %0d", ctx_phase);
+  assert property (@(posedge clk) disable iff (!armed)
+      fit_ctx_req_valid |-> ctx_phase == PHASE_FIT ||
+      (fit_ctx_req.bank == BANK_HIST && ctx_phase != PHASE_ALLOC))
+  else $error("mrc_fit_checker: ctx access to bank %0d in phase %0d", fit_ctx_req.bank, ctx_phase);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -530,6 +591,9 @@ bind mrc_fit mrc_fit_checker #(
     .handoff_load             (handoff_load),
     .fill_valid               (fill_valid),
     .fill_half                (fill_addr[4]),
+    .fill_entry               (fill_addr[3:0]),
+    .engine_start_count       (5'(older_q) + 5'd1),
+    .front_filling            (state_q == FIT_FILL),
     .engine_half              (u_engine.half_q),
     .engine_start_model       (engine_word_q.model),
     .engine_start             (engine_start),
@@ -541,6 +605,7 @@ bind mrc_fit mrc_fit_checker #(
     .record_arrival           (read_arrival && read_kind_q[1] == READ_RECORD),
     .record_word              (record_word),
     .job_frame                (job_q.frame),
+    .back_level_pending       (back_state_q == BACK_WRITE_LEVEL),
     .back_level_write         (back_state_q == BACK_HANDOFF),
     .start_level_write        (state_q == FIT_INIT_LEVELS || state_q == FIT_QUEUE),
     .log_xi1_lookup           (u_engine.u_log.xi1_valid),
