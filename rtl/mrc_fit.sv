@@ -48,6 +48,9 @@ module mrc_fit
 
   localparam int unsigned BITS_AVG_W = 24;
 
+  localparam int unsigned JOB_FIFO_DEPTH = 4;
+  localparam int unsigned JOB_COUNT_W = $clog2(JOB_FIFO_DEPTH + 1);
+
   // FIT TERM WIDTHS
   localparam int unsigned FIT_S_W = BITS_AVG_W;
   localparam int unsigned FIT_A_W = 27;
@@ -182,7 +185,6 @@ module mrc_fit
 
   // Engine stage: the job of the fit, and its result until the back stage is free
   engine_stage_e engine_stage_q;
-  mrc_job_t engine_job_q;
   logic [LEVEL_W-1:0] engine_level_q;
   mrc_level_t engine_word_q;
   mrc_job_result_t engine_result_q;
@@ -190,9 +192,8 @@ module mrc_fit
   mrc_level_t engine_result_word;
   logic engine_leave;
 
-  // Back stage: level write and hand-off
+  // Back stage: level write and result
   back_state_e back_state_q;
-  mrc_job_t back_job_q;
   mrc_job_result_t back_result_q;
   logic [LEVEL_W-1:0] back_level_q;
   mrc_level_t back_word_q;
@@ -204,8 +205,12 @@ module mrc_fit
   logic hist_request;
   logic request_load;
   logic fit_ledger_query_valid_q;
-  logic fit_alloc_job_valid_q;
-  mrc_job_t fit_alloc_job_q;
+  mrc_job_t job_push_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only.
+  logic job_push_ready;
+  logic [JOB_COUNT_W-1:0] job_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic fit_alloc_result_valid_q;
   mrc_job_result_t fit_alloc_result_q;
   logic handoff_load;
@@ -611,8 +616,6 @@ module mrc_fit
       engine_result_word.fits     = engine_fits;
       engine_result_word.mad_pred = engine_mad_pred;
       engine_result_word.vod_pred = engine_vod_pred;
-      engine_result.stream        = engine_job_q.stream;
-      engine_result.frame         = engine_job_q.frame;
       engine_result.xoff_valid    = engine_offset_valid;
       engine_result.xoff          = engine_offset;
     end
@@ -620,10 +623,11 @@ module mrc_fit
 
   always_ff @(posedge clk) begin
     if (engine_enter) begin
-      engine_job_q      <= job_q;
-      engine_job_q.bits <= frame_bits_q;
-      engine_level_q    <= level_q;
-      engine_word_q     <= level_update;
+      engine_result_q        <= '0;
+      engine_result_q.stream <= job_q.stream;
+      engine_result_q.frame  <= job_q.frame;
+      engine_level_q         <= level_q;
+      engine_word_q          <= level_update;
     end else if (engine_done) begin
       engine_result_q <= engine_result;
       engine_word_q   <= engine_result_word;
@@ -660,19 +664,16 @@ module mrc_fit
     end
   end
 
-  // A job with no fit writes no level word, so only its descriptor is kept.
+  // A job with no fit writes no level word and hands over no offset.
   always_ff @(posedge clk) begin
     if (engine_leave) begin
-      back_job_q    <= engine_job_q;
       back_result_q <= engine_result;
       back_level_q  <= engine_level_q;
       back_word_q   <= engine_result_word;
     end else if (back_enter) begin
-      back_job_q                <= job_q;
-      back_job_q.bits           <= (job_q.kind == JOB_FRAME) ? frame_bits_q : '0;
-      back_result_q             <= '0;
-      back_result_q.stream      <= job_q.stream;
-      back_result_q.frame       <= job_q.frame;
+      back_result_q        <= '0;
+      back_result_q.stream <= job_q.stream;
+      back_result_q.frame  <= job_q.frame;
     end
   end
 
@@ -707,7 +708,7 @@ module mrc_fit
       if (slot_next && back_write) begin
         fit_ctx_req_q.write <= 1'b1;
         fit_ctx_req_q.bank  <= BANK_LEVEL;
-        fit_ctx_req_q.addr  <= CTX_ADDR_W'({back_job_q.stream, back_level_q});
+        fit_ctx_req_q.addr  <= CTX_ADDR_W'({back_result_q.stream, back_level_q});
         fit_ctx_req_q.wdata <= WORD_W'(back_word_q);
       end else begin
         case (state_q)
@@ -755,36 +756,50 @@ module mrc_fit
   assign fit_ctx_req = fit_ctx_req_q;
 
   // HAND-OFF
+  // The descriptor is queued in the cycle its job leaves the front end. At most
+  // three jobs are then past the front end with no result taken (engine stage,
+  // back stage and result register), so the push always finds room.
+  always_comb begin
+    job_push_data      = job_q;
+    job_push_data.bits = (job_q.kind == JOB_FRAME) ? frame_bits_q : '0;
+  end
+
+  mrc_fifo #(
+      .WIDTH($bits(mrc_job_t)),
+      .DEPTH(JOB_FIFO_DEPTH)
+  ) u_job_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(front_leave),
+      .push_ready(job_push_ready),
+      .push_data (job_push_data),
+      .pop_valid (fit_alloc_job_valid),
+      .pop_ready (alloc_fit_job_ready),
+      .pop_data  (fit_alloc_job),
+      .count     (job_count)
+  );
+
+  // The back stage loads the result after its level write, or at once for a
+  // job with no fit, and the register holds it until mrc_alloc takes it.
   assign handoff_load = (back_state_q == BACK_HANDOFF) &&
-                        (!fit_alloc_job_valid_q || alloc_fit_job_ready) &&
                         (!fit_alloc_result_valid_q || alloc_fit_result_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fit_alloc_job_valid_q    <= 1'b0;
       fit_alloc_result_valid_q <= 1'b0;
     end else if (handoff_load) begin
-      fit_alloc_job_valid_q    <= 1'b1;
       fit_alloc_result_valid_q <= 1'b1;
-    end else begin
-      if (alloc_fit_job_ready) begin
-        fit_alloc_job_valid_q <= 1'b0;
-      end
-      if (alloc_fit_result_ready) begin
-        fit_alloc_result_valid_q <= 1'b0;
-      end
+    end else if (alloc_fit_result_ready) begin
+      fit_alloc_result_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (handoff_load) begin
-      fit_alloc_job_q    <= back_job_q;
       fit_alloc_result_q <= back_result_q;
     end
   end
 
-  assign fit_alloc_job_valid    = fit_alloc_job_valid_q;
-  assign fit_alloc_job          = fit_alloc_job_q;
   assign fit_alloc_result_valid = fit_alloc_result_valid_q;
   assign fit_alloc_result       = fit_alloc_result_q;
 

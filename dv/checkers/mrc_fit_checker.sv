@@ -33,12 +33,16 @@ module mrc_fit_checker
     input logic                                        job_drop,
     input logic         [   STREAM_W-1:0]              job_stream,
     input logic         [            7:0]              queue_fill,
+    input logic                                        front_leave,
+    input logic                                        job_push_ready,
+    input logic         [            2:0]              job_count,
     input logic                                        engine_stage_busy,
     input logic                                        engine_leave,
     input logic                                        back_busy,
     input logic                                        back_enter,
     input logic         [   STREAM_W-1:0]              back_enter_stream,
     input logic                                        handoff_load,
+    input mrc_job_result_t                             handoff_result,
     input logic                                        fill_valid,
     input logic                                        fill_half,
     input logic         [            3:0]              fill_entry,
@@ -78,21 +82,33 @@ module mrc_fit_checker
 
   localparam int unsigned ORDER_DEPTH = 256;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
+  localparam int unsigned LEAVE_DEPTH = 8;
+  localparam int unsigned LEAVE_PTR_W = $clog2(LEAVE_DEPTH);
+  localparam logic [2:0] JOB_FIFO_MOST = 3'd3;  // engine stage, back stage, result register
 
   logic [NUM_STREAMS-1:0] push_mask;
   logic handoff;
+  logic result_take;
   logic [STREAM_W-1:0] order_q[ORDER_DEPTH];
   logic [ORDER_PTR_W-1:0] order_head_q;
   logic [ORDER_PTR_W-1:0] order_tail_q;
+  logic [STREAM_W-1:0] leave_q[LEAVE_DEPTH];
+  logic [LEAVE_PTR_W-1:0] leave_tail_q;
+  logic [LEAVE_PTR_W-1:0] take_head_q;
+  logic [LEAVE_PTR_W-1:0] result_head_q;
   logic [NUM_STREAMS-1:0] queued_q;
+  logic [NUM_STREAMS-1:0] waiting_q;  // descriptor in the FIFO
   logic [NUM_STREAMS-1:0] in_alloc_q;
   mrc_job_t expected_q[NUM_STREAMS];
+  logic [STREAM_W-1:0] front_expected;
   logic [STREAM_W-1:0] handoff_expected;
-  logic [STREAM_W-1:0] drop_expected;
+  logic [STREAM_W-1:0] result_expected;
   logic query_sent_q;
   logic [FRAME_W-1:0] query_frame_q;
   mrc_job_t held_job_q;
   logic held_valid_q;
+  mrc_job_result_t held_result_q;
+  logic held_result_valid_q;
   logic level_write;
   logic [NUM_STREAMS-1:0][GEN_W-1:0] gen_taken_q;  // generation of the cycle before
 
@@ -104,6 +120,7 @@ module mrc_fit_checker
   end
 
   assign handoff = fit_alloc_job_valid && alloc_fit_job_ready;
+  assign result_take = fit_alloc_result_valid && alloc_fit_result_ready;
 
   // A job belongs to the generation of the cycle its frame end or start was
   // taken, one cycle before it is queued.
@@ -116,30 +133,28 @@ module mrc_fit_checker
   end
 
   // REFERENCE ORDER
-  // Jobs leave either by hand-off or by drop. Only the front end drops, so a
-  // dropped job is behind the job waiting for alloc and those of the back and
-  // engine stages.
-  logic [STREAM_W-1:0] back_expected;
-  logic [STREAM_W-1:0] engine_expected;
-
-  assign handoff_expected = order_q[order_head_q];
-  assign back_expected = order_q[order_head_q+ORDER_PTR_W'(fit_alloc_job_valid)];
-  assign engine_expected = order_q[order_head_q+ORDER_PTR_W'(fit_alloc_job_valid)+
-                                   ORDER_PTR_W'(back_busy)];
-  assign drop_expected = order_q[order_head_q+ORDER_PTR_W'(fit_alloc_job_valid)+
-                                 ORDER_PTR_W'(back_busy)+ORDER_PTR_W'(engine_stage_busy)];
+  // Jobs leave the front end in queue order, by a push of their descriptor or
+  // by a drop, so the front end's job is always the oldest queued one. The
+  // pushed jobs are kept in a second list, which both the descriptor takes and
+  // the result loads must follow. A job holds its stream's busy flag from its
+  // queueing until its done, so expected_q[s] stays its own until then.
+  assign front_expected   = order_q[order_head_q];
+  assign handoff_expected = leave_q[take_head_q];
+  assign result_expected  = leave_q[result_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      order_head_q <= '0;
-      order_tail_q <= '0;
-      queued_q     <= '0;
-      in_alloc_q   <= '0;
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      leave_tail_q  <= '0;
+      take_head_q   <= '0;
+      result_head_q <= '0;
+      queued_q      <= '0;
+      waiting_q     <= '0;
+      in_alloc_q    <= '0;
     end else begin
       logic [ORDER_PTR_W-1:0] tail;
-      logic [ORDER_PTR_W-1:0] head;
       tail = order_tail_q;
-      head = order_head_q;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (push_mask[s]) begin
           order_q[tail] <= STREAM_W'(s);
@@ -154,26 +169,55 @@ module mrc_fit_checker
           expected_q[s].commit <= regs_fe_valid && regs_fe_commit_mask[s];
         end
       end
+      order_tail_q <= tail;
+      if (front_leave || job_drop) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+      if (front_leave) begin
+        leave_q[leave_tail_q] <= front_expected;
+        leave_tail_q <= leave_tail_q + 1'b1;
+        waiting_q[front_expected] <= 1'b1;
+      end
       if (handoff) begin
-        head = head + 1'b1;
-        queued_q[fit_alloc_job.stream]   <= 1'b0;
+        take_head_q <= take_head_q + 1'b1;
+        queued_q[fit_alloc_job.stream] <= 1'b0;
+        waiting_q[fit_alloc_job.stream] <= 1'b0;
         in_alloc_q[fit_alloc_job.stream] <= 1'b1;
       end
+      if (handoff_load) begin
+        result_head_q <= result_head_q + 1'b1;
+      end
       if (job_drop) begin
-        head = head + 1'b1;
         queued_q[job_stream] <= 1'b0;
       end
       if (alloc_fit_job_done_valid) begin
         in_alloc_q[alloc_fit_job_done_stream] <= 1'b0;
       end
-      order_tail_q <= tail;
-      order_head_q <= head;
     end
   end
 
+  a_leave_in_order :
+  assert property (@(posedge clk) disable iff (!armed)
+      front_leave |-> job_stream == front_expected && !job_drop)
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d left the front end, stream %0d is next in order",
+        job_stream,
+        front_expected
+    );
+
+  a_drop_in_order :
+  assert property (@(posedge clk) disable iff (!armed) job_drop |-> job_stream == front_expected)
+  else
+    $error(
+        "mrc_fit_checker: job of stream %0d dropped, stream %0d is next in order",
+        job_stream,
+        front_expected
+    );
+
   a_handoff_in_order :
   assert property (@(posedge clk) disable iff (!armed)
-      handoff |-> fit_alloc_job.stream == handoff_expected)
+      handoff |-> take_head_q != leave_tail_q && fit_alloc_job.stream == handoff_expected)
   else
     $error(
         "mrc_fit_checker: job of stream %0d handed off, stream %0d is next in order",
@@ -181,31 +225,39 @@ module mrc_fit_checker
         handoff_expected
     );
 
-  a_drop_in_order :
-  assert property (@(posedge clk) disable iff (!armed) job_drop |-> job_stream == drop_expected)
-  else
-    $error(
-        "mrc_fit_checker: job of stream %0d dropped, stream %0d is next in order",
-        job_stream,
-        drop_expected
-    );
-
   a_handoff_descriptor :
   assert property (@(posedge clk) disable iff (!armed)
       handoff |-> fit_alloc_job.kind == expected_q[fit_alloc_job.stream].kind &&
       fit_alloc_job.frame == expected_q[fit_alloc_job.stream].frame &&
       fit_alloc_job.gen == expected_q[fit_alloc_job.stream].gen &&
-      fit_alloc_job.commit == expected_q[fit_alloc_job.stream].commit)
+      fit_alloc_job.commit == expected_q[fit_alloc_job.stream].commit &&
+      (fit_alloc_job.kind == JOB_FRAME || fit_alloc_job.bits == '0))
   else
     $error(
-        "mrc_fit_checker: job of stream %0d handed off with a wrong frame, gen, kind or commit",
+        "mrc_fit_checker: job of stream %0d handed off with a descriptor unlike its job",
         fit_alloc_job.stream
+    );
+
+  // Results are loaded in the order the descriptors were pushed, one per
+  // pushed job, with the stream and frame of that job. A start job's result
+  // carries the frame field of its descriptor.
+  a_result_in_order :
+  assert property (@(posedge clk) disable iff (!armed)
+      handoff_load |-> result_head_q != leave_tail_q && handoff_result.stream == result_expected &&
+      handoff_result.frame == expected_q[result_expected].frame)
+  else
+    $error(
+        "mrc_fit_checker: result of stream %0d frame %0d loaded, stream %0d frame %0d is next",
+        handoff_result.stream,
+        handoff_result.frame,
+        result_expected,
+        expected_q[result_expected].frame
     );
 
   // An offset stays within the clamp of 4 * 4096.
   a_handoff_offset :
   assert property (@(posedge clk) disable iff (!armed)
-      fit_alloc_result_valid && alloc_fit_result_ready && fit_alloc_result.xoff_valid |->
+      result_take && fit_alloc_result.xoff_valid |->
       fit_alloc_result.xoff >= -16384 && fit_alloc_result.xoff <= 16384)
   else
     $error(
@@ -214,26 +266,46 @@ module mrc_fit_checker
         fit_alloc_result.xoff
     );
 
-  // A job enters the back stage or the engine stage only when every job
-  // before it is further on.
+  // A job enters the back stage only when every job pushed before it has its
+  // result loaded, and the engine stage only from the front end.
   a_back_in_order :
   assert property (@(posedge clk) disable iff (!armed)
-      back_enter |-> back_enter_stream == back_expected)
+      back_enter |-> back_enter_stream == (engine_leave ? result_expected :
+                                           front_expected) &&
+      (engine_leave || result_head_q == leave_tail_q))
   else
     $error(
         "mrc_fit_checker: job of stream %0d entered the back stage, stream %0d is next in order",
         back_enter_stream,
-        back_expected
+        engine_leave ? result_expected : front_expected
     );
 
   a_engine_in_order :
   assert property (@(posedge clk) disable iff (!armed)
-      engine_start |-> job_stream == engine_expected)
+      engine_start |-> job_stream == front_expected)
   else
     $error(
         "mrc_fit_checker: job of stream %0d entered the engine stage, stream %0d is next in order",
         job_stream,
-        engine_expected
+        front_expected
+    );
+
+  // DESCRIPTOR FIFO
+  // The FIFO holds the descriptors of pushed jobs that mrc_alloc has not
+  // taken. Each of them has its result still to be taken, and at most three
+  // jobs can be in that state, so a push never finds the FIFO full.
+  a_job_fifo_room :
+  assert property (@(posedge clk) disable iff (!armed) front_leave |-> job_push_ready)
+  else $error("mrc_fit_checker: descriptor pushed into a full FIFO");
+
+  a_job_fifo_count :
+  assert property (@(posedge clk) disable iff (!armed)
+      job_count <= JOB_FIFO_MOST && job_count == 3'(leave_tail_q - take_head_q))
+  else
+    $error(
+        "mrc_fit_checker: %0d descriptors in the FIFO, %0d pushed and not taken",
+        job_count,
+        3'(leave_tail_q - take_head_q)
     );
 
   a_drop_is_stale :
@@ -262,8 +334,7 @@ module mrc_fit_checker
 
   a_take_not_in_alloc :
   assert property (@(posedge clk) disable iff (!armed)
-      pick_take |-> !in_alloc_q[pick_stream] &&
-                    !(fit_alloc_job_valid && fit_alloc_job.stream == pick_stream))
+      pick_take |-> !in_alloc_q[pick_stream] && !waiting_q[pick_stream])
   else
     $error(
         "mrc_fit_checker: job of stream %0d started while its previous job is in alloc", pick_stream
@@ -287,31 +358,31 @@ module mrc_fit_checker
   // stage that took a second job or lost one shows as a count off 0 or 1.
   int unsigned engine_jobs_in;
   int unsigned back_jobs_in;
-  int unsigned output_jobs_in;
+  int unsigned output_results_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine_jobs_in <= 0;
-      back_jobs_in   <= 0;
-      output_jobs_in <= 0;
+      engine_jobs_in    <= 0;
+      back_jobs_in      <= 0;
+      output_results_in <= 0;
     end else begin
-      engine_jobs_in <= engine_jobs_in + int'(engine_start) - int'(engine_leave);
-      back_jobs_in   <= back_jobs_in + int'(back_enter) - int'(handoff_load);
-      output_jobs_in <= output_jobs_in + int'(handoff_load) - int'(handoff);
+      engine_jobs_in    <= engine_jobs_in + int'(engine_start) - int'(engine_leave);
+      back_jobs_in      <= back_jobs_in + int'(back_enter) - int'(handoff_load);
+      output_results_in <= output_results_in + int'(handoff_load) - int'(result_take);
     end
   end
 
   a_one_job_per_stage :
   assert property (@(posedge clk) disable iff (!armed)
-      engine_jobs_in <= 1 && back_jobs_in <= 1 && output_jobs_in <= 1 &&
+      engine_jobs_in <= 1 && back_jobs_in <= 1 && output_results_in <= 1 &&
       (engine_jobs_in == 1) == engine_stage_busy && (back_jobs_in == 1) == back_busy &&
-      (output_jobs_in == 1) == fit_alloc_job_valid)
+      (output_results_in == 1) == fit_alloc_result_valid)
   else
     $error(
-        "mrc_fit_checker: %0d jobs in the engine stage, %0d in the back stage, %0d for alloc",
+        "mrc_fit_checker: %0d jobs in the engine stage, %0d in the back stage, %0d results out",
         engine_jobs_in,
         back_jobs_in,
-        output_jobs_in
+        output_results_in
     );
 
   a_engine_done_of_stage :
@@ -410,6 +481,23 @@ module mrc_fit_checker
   assert property (@(posedge clk) disable iff (!armed)
       held_valid_q |-> fit_alloc_job_valid && fit_alloc_job == held_job_q)
   else $error("mrc_fit_checker: job withdrawn or changed before alloc took it");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_result_valid_q <= 1'b0;
+    end else begin
+      held_result_valid_q <= fit_alloc_result_valid && !alloc_fit_result_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_result_q <= fit_alloc_result;
+  end
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!armed)
+      held_result_valid_q |-> fit_alloc_result_valid && fit_alloc_result == held_result_q)
+  else $error("mrc_fit_checker: result withdrawn or changed before alloc took it");
 
   // MODEL FIT
   // Engine time of each fit, start to done
@@ -583,12 +671,16 @@ bind mrc_fit mrc_fit_checker #(
     .job_drop                 (job_drop),
     .job_stream               (job_q.stream),
     .queue_fill               (queue_fill),
+    .front_leave              (front_leave),
+    .job_push_ready           (job_push_ready),
+    .job_count                (job_count),
     .engine_stage_busy        (engine_stage_q != STAGE_IDLE),
     .engine_leave             (engine_leave),
     .back_busy                (back_state_q != BACK_IDLE),
     .back_enter               (engine_leave || back_enter),
-    .back_enter_stream        (engine_leave ? engine_job_q.stream : job_q.stream),
+    .back_enter_stream        (engine_leave ? engine_result_q.stream : job_q.stream),
     .handoff_load             (handoff_load),
+    .handoff_result           (back_result_q),
     .fill_valid               (fill_valid),
     .fill_half                (fill_addr[4]),
     .fill_entry               (fill_addr[3:0]),
