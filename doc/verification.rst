@@ -157,8 +157,10 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        frames, guard 30,000
      - every frame end carries all 64 streams, latency at most 40, no request
        stall, each job of the last frame end finished within 30,000 cycles and
-       in ascending stream order (JOB_FRAME, JOB_TIME), with the whole-job
-       times of that frame printed
+       in ascending stream order (JOB_FRAME, JOB_TIME), every job ready after
+       the one before within 480 cycles of its ready cycle or 262 of the
+       previous finish, whichever is later, with the whole-job times of that
+       frame printed
    * - ``full_load_aligned``
      - as ``full_load`` with all four ports sending in the same cycle, one
        frame
@@ -168,9 +170,9 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - as ``full_load`` with feedback exactly 256 blocks behind, two frames
      - no request stall, latency at most 40, and every job of the last frame
        end finished within 30,000 cycles and in ascending stream order
-       (JOB_FRAME, JOB_TIME), the first job within 480 cycles of its frame
-       end and every job within the run bound, with the whole-job times of
-       that frame printed
+       (JOB_FRAME, JOB_TIME), every job ready after the one before within 480
+       cycles of its ready cycle or 262 of the previous finish, whichever is
+       later, with the whole-job times of that frame printed
    * - ``big_frame``
      - two streams with N = 138,240, the first and last 64 blocks of three
        frames
@@ -402,10 +404,10 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        over their ranges, 60 to 240 bits per block whatever the QP, each frame
        complete before one frame end of all six, GUARD_CYCLES 3,500 and
        FB_TIMEOUT 500
-     - each job's JOB_FRAME after every frame end, every job that is not
-       the first of its batch finished at most 262 cycles after the one
-       before, the first within 480 cycles of its ready cycle, and every job
-       within the run bound (Timeout and guard)
+     - each job's JOB_FRAME after every frame end, every job ready no later
+       than the one before finished at most 262 cycles after it, and every
+       other job within 480 cycles of its ready cycle or 262 of the previous
+       finish, whichever is later (Timeout and guard)
    * - ``job_time_full``
      - streams 1, 8, 15, 22, 29, 36, 43 and 50 at G = 1, N = 4, one HGOP,
        BITS_PER_FRAME 600, 22 frames, feedback from a model with xi1 120,
@@ -806,7 +808,8 @@ Not yet checked
   to 280 cycles) or behind a job that ran no fit (``job_time_nofit``, 272
   cycles) shows its history reads, its fit and its allocation nearly in
   series after the short job's allocation. Both tests are listed in
-  ``dv/tests/known_issues``. The first-job and run bounds hold in every test.
+  ``dv/tests/known_issues``. Every job ready after the one before meets its
+  bound from the ready cycle in every test.
 * NO_RECORD is not reached. A frame end is taken only once the stream's
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed

@@ -1,31 +1,34 @@
 // WHOLE-JOB TIMES
-// A job's time runs from the later of its frame's completion and the previous job's finish to
-// its own finish. A job whose predecessor finished before its frame was complete begins a
-// batch, and its time from completion is kept apart as a latency.
+// A job is ready at the later of its frame end and its frame's completion. A job ready no later
+// than the job before it is held to the job time from that job's finish and counts in the mean.
+// Any other job, the first of a run among them, is held to its ready bound, the later of
+// JOB_RUN_FIRST after its ready cycle and a job time after the previous finish, and its job time
+// is kept apart.
 localparam int JOB_GAP_LIMIT = 262;  // specification's job time
 localparam int JOB_GAP_MEAN = 200;  // specification's mean job time
-localparam int JOB_RUN_FIRST = 480;  // specification's bound on the first job of a run
+localparam int JOB_RUN_FIRST = 480;  // specification's bound on a job from its ready cycle
 
 typedef struct {
-  longint sum;
+  longint sum;  // gaps of jobs ready no later than the previous job
   int count;
   longint worst;
   int worst_stream;
   int worst_frame;
   int over;
-  longint latency_worst;
-  int latency_stream;
-  int latency_frame;
-  int batches;
-  longint chain_slack;  // least slack against the run bound
+  longint late_worst;  // job times of jobs ready after the previous job
+  int late_stream;
+  int late_frame;
+  int late;
+  int late_over;
+  longint late_slack;  // least slack against the ready bound
 } job_gaps_t;
 
 function automatic job_gaps_t no_job_gaps();
   job_gaps_t gaps;
   gaps = '{default: 0};
   gaps.worst = -1;
-  gaps.latency_worst = -1;
-  gaps.chain_slack = JOB_RUN_FIRST;
+  gaps.late_worst = -1;
+  gaps.late_slack = JOB_RUN_FIRST;
   return gaps;
 endfunction
 
@@ -42,59 +45,48 @@ function automatic longint frame_complete(int s, int frame, longint fe_cycle);
 endfunction
 
 // Jobs are given in the order they ran, and previous is the finish of the job before the first
-// of them (-1 for none). With limit set, every gap over the specification's limit is a mismatch.
-// The first job of a run and the run as a whole are always held to their bounds. A run that
-// began before the first job given is not held to the run bound, because its start is unknown.
-// A start job shows no finish, so the job given at index start_before, which ran behind one,
-// is held to two job times after the job before the start.
+// of them (-1 for none). The first job given has no earlier ready cycle to compare with, so it is
+// held to its ready bound. With limit set, every gap over the job time is a mismatch. The ready
+// bound is checked whatever limit is.
+// A start job shows no finish, so the job given at index start_before, which ran behind one, is
+// held to two job times after the job before the start. Where that job is ready after the one
+// before, its ready bound takes the same two job times, because the start's own ready cycle is
+// not known here.
 function automatic void measure_jobs(inout job_gaps_t total, input int frame, input int streams[$],
                                      input longint ready[$], input longint finish[$],
                                      input longint previous, input bit limit,
                                      input int start_before = -1);
   job_gaps_t gaps;
   string gap_text;
-  string latency_text;
+  string late_text;
+  string behind_text;
   longint gap;
   longint gap_limit;
-  longint run_ready;
-  longint run_bound;
-  int run_index;
+  longint latency;
+  longint job_time;
+  longint bound;
+  bit behind;
 
   gaps = no_job_gaps();
-  run_ready = -1;
-  run_index = 0;
   gap_text = "";
-  latency_text = "";
+  late_text = "";
   for (int k = 0; k < streams.size(); k++) begin
-    if (previous < ready[k]) begin
-      run_ready = ready[k];
-      run_index = 0;
-      gap = finish[k] - ready[k];
-      if (gap > JOB_RUN_FIRST) begin
-        note_mismatch($sformatf("stream %0d: job of frame %0d finished %0d cycles after it was ready, limit %0d",
-                                streams[k], frame, gap, JOB_RUN_FIRST));
-      end
-      latency_text = {latency_text, $sformatf(" %0d:%0d", streams[k], gap)};
-      gaps.batches++;
-      if (gap > gaps.latency_worst) begin
-        gaps.latency_worst = gap;
-        gaps.latency_stream = streams[k];
-        gaps.latency_frame = frame;
-      end
-    end else begin
-      run_index += (k == start_before) ? 2 : 1;
-      gap_limit = (k == start_before) ? 2 * JOB_GAP_LIMIT : JOB_GAP_LIMIT;
-      gap = finish[k] - previous;
-      gap_text = {gap_text, $sformatf(" %0d:%0d%s", streams[k], gap,
-                                      (k == start_before) ? " (behind a start)" : "")};
-      if (k != start_before) begin
+    behind = (k == start_before);
+    behind_text = behind ? " (behind a start)" : "";
+    gap_limit = behind ? 2 * JOB_GAP_LIMIT : JOB_GAP_LIMIT;
+    gap = finish[k] - previous;
+
+    // ready no later than the previous job
+    if (k > 0 && ready[k] <= ready[k - 1]) begin
+      gap_text = {gap_text, $sformatf(" %0d:%0d%s", streams[k], gap, behind_text)};
+      if (!behind) begin
         gaps.sum += gap;
         gaps.count++;
-      end
-      if (k != start_before && gap > gaps.worst) begin
-        gaps.worst = gap;
-        gaps.worst_stream = streams[k];
-        gaps.worst_frame = frame;
+        if (gap > gaps.worst) begin
+          gaps.worst = gap;
+          gaps.worst_stream = streams[k];
+          gaps.worst_frame = frame;
+        end
       end
       if (gap > gap_limit) begin
         gaps.over++;
@@ -103,19 +95,36 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
                                   streams[k], frame, gap, gap_limit));
         end
       end
+      previous = finish[k];
+      continue;
     end
-    if (run_ready >= 0) begin
-      run_bound = run_ready + JOB_RUN_FIRST + longint'(run_index) * JOB_GAP_LIMIT;
-      if (run_bound - finish[k] < gaps.chain_slack) gaps.chain_slack = run_bound - finish[k];
-      if (finish[k] > run_bound) begin
-        note_mismatch($sformatf("stream %0d: job of frame %0d, job %0d of its run, finished @%0d, past the run bound @%0d",
-                                streams[k], frame, run_index, finish[k], run_bound));
-      end
+
+    // ready after the previous job
+    latency = finish[k] - ready[k];
+    job_time = (previous > ready[k]) ? gap : latency;
+    bound = ready[k] + JOB_RUN_FIRST;
+    if (previous >= 0 && previous + gap_limit > bound) bound = previous + gap_limit;
+    late_text = {late_text, $sformatf(" %0d:%0d", streams[k], job_time)};
+    if (previous > ready[k]) late_text = {late_text, $sformatf(" (%0d from ready)", latency)};
+    late_text = {late_text, behind_text};
+    gaps.late++;
+    if (!behind && job_time > gaps.late_worst) begin
+      gaps.late_worst = job_time;
+      gaps.late_stream = streams[k];
+      gaps.late_frame = frame;
+    end
+    if (bound - finish[k] < gaps.late_slack) gaps.late_slack = bound - finish[k];
+    if (finish[k] > bound) begin
+      gaps.late_over++;
+      note_mismatch($sformatf("stream %0d: job of frame %0d ready @%0d finished @%0d, past the later of %0d after ready and %0d after the previous finish @%0d",
+                              streams[k], frame, ready[k], finish[k], JOB_RUN_FIRST, gap_limit,
+                              previous));
     end
     previous = finish[k];
   end
 
-  $display("jobs of frame %0d: latency (stream:cycles)%s, gaps%s", frame, latency_text, gap_text);
+  $display("jobs of frame %0d: ready after the previous (stream:cycles)%s, gaps%s", frame,
+           late_text, gap_text);
   if (gaps.count > 0) begin
     $display("jobs of frame %0d: gap mean %0.1f worst %0d over %0d gaps, %0d over %0d", frame,
              real'(gaps.sum) / gaps.count, gaps.worst, gaps.count, gaps.over, JOB_GAP_LIMIT);
@@ -127,17 +136,18 @@ function automatic void add_job_gaps(inout job_gaps_t total, input job_gaps_t ga
   total.sum += gaps.sum;
   total.count += gaps.count;
   total.over += gaps.over;
-  total.batches += gaps.batches;
+  total.late += gaps.late;
+  total.late_over += gaps.late_over;
   if (gaps.worst > total.worst) begin
     total.worst = gaps.worst;
     total.worst_stream = gaps.worst_stream;
     total.worst_frame = gaps.worst_frame;
   end
-  if (gaps.chain_slack < total.chain_slack) total.chain_slack = gaps.chain_slack;
-  if (gaps.latency_worst > total.latency_worst) begin
-    total.latency_worst = gaps.latency_worst;
-    total.latency_stream = gaps.latency_stream;
-    total.latency_frame = gaps.latency_frame;
+  if (gaps.late_slack < total.late_slack) total.late_slack = gaps.late_slack;
+  if (gaps.late_worst > total.late_worst) begin
+    total.late_worst = gaps.late_worst;
+    total.late_stream = gaps.late_stream;
+    total.late_frame = gaps.late_frame;
   end
 endfunction
 
@@ -151,18 +161,19 @@ function automatic void report_job_gaps(string what, job_gaps_t total);
                    job_gap_mean(total), total.worst, total.worst_stream, total.worst_frame);
   text = {text, $sformatf(" over %0d gaps, %0d over %0d,", total.count, total.over,
                           JOB_GAP_LIMIT)};
-  text = {text, $sformatf(" first-job latency worst %0d (stream %0d frame %0d) over %0d batches,",
-                          total.latency_worst, total.latency_stream, total.latency_frame,
-                          total.batches)};
-  text = {text, $sformatf(" least run-bound slack %0d", total.chain_slack)};
+  text = {text, $sformatf(" job time of jobs ready after the previous worst %0d (stream %0d frame %0d)",
+                          total.late_worst, total.late_stream, total.late_frame)};
+  text = {text, $sformatf(" over %0d jobs, %0d past their ready bound (least slack %0d)", total.late,
+                          total.late_over, total.late_slack)};
   $display("%s", text);
 endfunction
 
 // JOB TIMES
 // Each stream's job of the last frame end must finish within the specification's 30,000 cycles,
-// and the jobs of one frame-end transfer finish in ascending stream order. The whole-job times
-// of the frame are printed but not held to their limits. The jobs of the frame end before have
-// all finished by the guard of 30,000, so the first job begins a batch.
+// and the jobs of one frame-end transfer finish in ascending stream order. The gaps of jobs
+// ready no later than the one before are printed but not held to the job time. Every other job
+// is held to its ready bound. The jobs of the frame end before have all finished by the guard of
+// 30,000, so the first job is held to JOB_RUN_FIRST after its ready cycle.
 task automatic check_job_times(int first, int count, longint fe_cycle, int frame);
   int job_frame;
   int job_time;
