@@ -425,6 +425,18 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - as ``job_time_mixed``, with stream 32's job of frame 23 held to two
        job times after stream 25's, because the restart's start work runs
        between them
+   * - ``job_time_late``
+     - streams 2, 9, 16, 23, 30, 37, 44 and 51 set up as in
+       ``job_time_full``, 25 frames, GUARD_CYCLES 5,000 and FB_TIMEOUT
+       1,800, run twice from reset. The first run holds nothing and gives
+       each job's finish after its frame end. In the second, the last
+       feedback of one stream in each of frames 16 to 23 is held past the
+       frame end and released so that its job is ready 1, 50, 100 or 200
+       cycles before the finish of the job ahead of it, in the same cycle,
+       or 1 cycle after it
+     - as ``job_time_mixed`` in both runs, with the mean over frames 15 to 24,
+       and each held job's ready cycle within 10 cycles of its aim and on the
+       same side of the finish ahead
    * - ``frame_end_flush``
      - eight streams of 16 blocks, guard 30,000, FB_TIMEOUT 1,500, free frame
        ends; streams 2 and 6 alone on port 2 with directed frames whose last

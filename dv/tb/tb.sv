@@ -245,6 +245,7 @@ module tb;
   `include "tests_basic.svh"
   `include "tests_load.svh"
   `include "tests_job_time.svh"
+  `include "tests_job_late.svh"
   `include "tests_errors.svh"
   `include "tests_mutants.svh"
   `include "tests_commit.svh"
@@ -289,6 +290,7 @@ module tb;
       "job_time_mixed": fork test_job_time_mixed(); join
       "job_time_full": fork test_job_time_full(); join
       "job_time_nofit": fork test_job_time_nofit(); join
+      "job_time_late": fork test_job_time_late(); join
       "isolation": fork test_isolation(); join
       "isolation_collide": fork test_isolation_collide(); join
       "reset_quiet": fork test_reset_quiet(); join
