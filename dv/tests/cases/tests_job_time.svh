@@ -6,16 +6,19 @@
 localparam int JOB_LEAD = 300;
 localparam int JOB_READ_AHEAD = 700;
 
-// Reads JOB_FRAME and JOB_TIME of each stream after its frame end of frame f, and gives the jobs
-// in the order they ran with their ready and finish cycles. The streams are given in run order.
-task automatic read_frame_jobs(input int streams[$], input int f,
-                               input longint fe_cycle[NUM_STREAMS], output int run[$],
-                               output longint ready[$], output longint finish[$]);
+// Reads JOB_FRAME and JOB_TIME of each stream after its frame end, and gives the jobs in the
+// order they ran with their frames and their ready and finish cycles. The streams are given in
+// run order, each with the frame its job must show.
+task automatic read_jobs(input string label, input int streams[$], input int frames[$],
+                         input longint fe_cycle[NUM_STREAMS], output int run[$],
+                         output int run_frames[$], output longint ready[$],
+                         output longint finish[$]);
   longint earliest;
   int job_frame;
   int job_time;
 
   run.delete();
+  run_frames.delete();
   ready.delete();
   finish.delete();
   earliest = -1;
@@ -23,27 +26,39 @@ task automatic read_frame_jobs(input int streams[$], input int f,
     if (earliest < 0 || fe_cycle[streams[k]] < earliest) earliest = fe_cycle[streams[k]];
     apb_read(stream_reg(streams[k], OFFSET_JOB_FRAME), job_frame);
     apb_read(stream_reg(streams[k], OFFSET_JOB_TIME), job_time);
-    if (job_frame[31] != 1'b1 || job_frame[15:0] != 16'(f)) begin
+    if (job_frame[31] != 1'b1 || job_frame[15:0] != 16'(frames[k])) begin
       note_mismatch($sformatf("stream %0d: JOB_FRAME 0x%08h, expected frame %0d finished",
-                              streams[k], job_frame, f));
+                              streams[k], job_frame, frames[k]));
       continue;
     end
     if (longint'(unsigned'(job_time)) <= fe_cycle[streams[k]]) begin
       note_mismatch($sformatf("stream %0d: job of frame %0d finished @%0d, frame end @%0d",
-                              streams[k], f, unsigned'(job_time), fe_cycle[streams[k]]));
+                              streams[k], frames[k], unsigned'(job_time), fe_cycle[streams[k]]));
     end
     if (finish.size() > 0 && longint'(unsigned'(job_time)) <= finish[finish.size() - 1]) begin
       note_mismatch($sformatf("stream %0d: job of frame %0d finished @%0d, not after the previous stream's @%0d",
-                              streams[k], f, unsigned'(job_time), finish[finish.size() - 1]));
+                              streams[k], frames[k], unsigned'(job_time), finish[finish.size() - 1]));
     end
     run.push_back(streams[k]);
-    ready.push_back(frame_complete(streams[k], f, fe_cycle[streams[k]]));
+    run_frames.push_back(frames[k]);
+    ready.push_back(frame_complete(streams[k], frames[k], fe_cycle[streams[k]]));
     finish.push_back(longint'(unsigned'(job_time)));
   end
   if (earliest >= 0 && cycle >= earliest + guard_cycles) begin
-    note_mismatch($sformatf("frame %0d: job registers read @%0d, at or after the next frame end @%0d",
-                            f, cycle, earliest + guard_cycles));
+    note_mismatch($sformatf("%s: job registers read @%0d, at or after the next frame end @%0d",
+                            label, cycle, earliest + guard_cycles));
   end
+endtask
+
+// The same for streams that all ended frame f
+task automatic read_frame_jobs(input int streams[$], input int f,
+                               input longint fe_cycle[NUM_STREAMS], output int run[$],
+                               output longint ready[$], output longint finish[$]);
+  int frames[$];
+  int run_frames[$];
+
+  foreach (streams[k]) frames.push_back(f);
+  read_jobs($sformatf("frame %0d", f), streams, frames, fe_cycle, run, run_frames, ready, finish);
 endtask
 
 task automatic run_job_frames(input int streams[$], input int blocks, input int frames,

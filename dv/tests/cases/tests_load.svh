@@ -41,16 +41,17 @@ function automatic longint frame_complete(int s, int frame, longint fe_cycle);
   return complete;
 endfunction
 
-// Jobs are given in the order they ran, and previous is the finish of the job before the first
-// of them (-1 for none). With limit set, every gap over the specification's limit is a mismatch.
-// The first job of a run and the run as a whole are always held to their bounds. A run that
-// began before the first job given is not held to the run bound, because its start is unknown.
-// A start job shows no finish, so the job given at index start_before, which ran behind one,
-// is held to two job times after the job before the start.
-function automatic void measure_jobs(inout job_gaps_t total, input int frame, input int streams[$],
-                                     input longint ready[$], input longint finish[$],
-                                     input longint previous, input bit limit,
-                                     input int start_before = -1);
+// Jobs are given in the order they ran, each with its frame, and previous is the finish of the
+// job before the first of them (-1 for none). With limit set, every gap over the specification's
+// limit is a mismatch. The first job of a run and the run as a whole are always held to their
+// bounds. A run that began before the first job given is not held to the run bound, because its
+// start is unknown. A start job shows no finish, so the job given at index start_before, which
+// ran behind one, is held to two job times after the job before the start.
+function automatic void measure_job_frames(inout job_gaps_t total, input string label,
+                                           input int frames[$], input int streams[$],
+                                           input longint ready[$], input longint finish[$],
+                                           input longint previous, input bit limit,
+                                           input int start_before = -1);
   job_gaps_t gaps;
   string gap_text;
   string latency_text;
@@ -72,14 +73,14 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
       gap = finish[k] - ready[k];
       if (gap > JOB_RUN_FIRST) begin
         note_mismatch($sformatf("stream %0d: job of frame %0d finished %0d cycles after it was ready, limit %0d",
-                                streams[k], frame, gap, JOB_RUN_FIRST));
+                                streams[k], frames[k], gap, JOB_RUN_FIRST));
       end
       latency_text = {latency_text, $sformatf(" %0d:%0d", streams[k], gap)};
       gaps.batches++;
       if (gap > gaps.latency_worst) begin
         gaps.latency_worst = gap;
         gaps.latency_stream = streams[k];
-        gaps.latency_frame = frame;
+        gaps.latency_frame = frames[k];
       end
     end else begin
       run_index += (k == start_before) ? 2 : 1;
@@ -94,13 +95,13 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
       if (k != start_before && gap > gaps.worst) begin
         gaps.worst = gap;
         gaps.worst_stream = streams[k];
-        gaps.worst_frame = frame;
+        gaps.worst_frame = frames[k];
       end
       if (gap > gap_limit) begin
         gaps.over++;
         if (limit) begin
           note_mismatch($sformatf("stream %0d: job of frame %0d finished %0d cycles after the previous, limit %0d",
-                                  streams[k], frame, gap, gap_limit));
+                                  streams[k], frames[k], gap, gap_limit));
         end
       end
     end
@@ -109,18 +110,29 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
       if (run_bound - finish[k] < gaps.chain_slack) gaps.chain_slack = run_bound - finish[k];
       if (finish[k] > run_bound) begin
         note_mismatch($sformatf("stream %0d: job of frame %0d, job %0d of its run, finished @%0d, past the run bound @%0d",
-                                streams[k], frame, run_index, finish[k], run_bound));
+                                streams[k], frames[k], run_index, finish[k], run_bound));
       end
     end
     previous = finish[k];
   end
 
-  $display("jobs of frame %0d: latency (stream:cycles)%s, gaps%s", frame, latency_text, gap_text);
+  $display("jobs of %s: latency (stream:cycles)%s, gaps%s", label, latency_text, gap_text);
   if (gaps.count > 0) begin
-    $display("jobs of frame %0d: gap mean %0.1f worst %0d over %0d gaps, %0d over %0d", frame,
+    $display("jobs of %s: gap mean %0.1f worst %0d over %0d gaps, %0d over %0d", label,
              real'(gaps.sum) / gaps.count, gaps.worst, gaps.count, gaps.over, JOB_GAP_LIMIT);
   end
   add_job_gaps(total, gaps);
+endfunction
+
+// The same for jobs that all belong to one frame
+function automatic void measure_jobs(inout job_gaps_t total, input int frame, input int streams[$],
+                                     input longint ready[$], input longint finish[$],
+                                     input longint previous, input bit limit,
+                                     input int start_before = -1);
+  int frames[$];
+  foreach (streams[k]) frames.push_back(frame);
+  measure_job_frames(total, $sformatf("frame %0d", frame), frames, streams, ready, finish,
+                     previous, limit, start_before);
 endfunction
 
 function automatic void add_job_gaps(inout job_gaps_t total, input job_gaps_t gaps);
