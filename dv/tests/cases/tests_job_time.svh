@@ -352,3 +352,316 @@ task automatic test_job_time_nofit();
   report_job_gaps($sformatf("over frames %0d to %0d", NOFIT_FROM, NOFIT_FRAMES - 1), nofit);
   check_registers(0, NUM_STREAMS);
 endtask
+
+// PLANNED FRAME ENDS
+// A plan gives each stream its lag (the frame end that ends its frame 0), the frame ends in which
+// it sends no request, those in which its frame end leads the others' by one cycle, and those
+// before which it writes a commit. Each job is named by its work: no fit, or a fit over the
+// entries its level then holds, and a long allocation when its record begins an HGOP of more
+// than one level or applies a commit. Gaps are also kept by the kinds of each job and of the job
+// before it.
+localparam int PLAN_FRAME_ENDS = 64;
+localparam int PLAN_LEVELS = 5;
+localparam int HISTORY_DEPTH = 16;
+localparam int LEVELS_G8[8] = '{0, 1, 2, 3, 3, 2, 3, 3};
+localparam int LEVELS_G16[16] = '{0, 1, 2, 3, 4, 4, 3, 4, 4, 2, 3, 4, 4, 3, 4, 4};
+
+typedef struct {
+  int count;
+  longint worst;
+  int worst_stream;
+  int worst_frame;
+} kind_gap_t;
+
+int plan_lag[NUM_STREAMS];
+int plan_gop_log2[NUM_STREAMS];
+int plan_entries[NUM_STREAMS][PLAN_LEVELS];
+logic [NUM_STREAMS-1:0] plan_silent[PLAN_FRAME_ENDS];
+logic [NUM_STREAMS-1:0] plan_lead[PLAN_FRAME_ENDS];
+logic [NUM_STREAMS-1:0] plan_rate_commit[PLAN_FRAME_ENDS];
+logic [NUM_STREAMS-1:0] plan_limit_commit[PLAN_FRAME_ENDS];
+int plan_commit_frame[NUM_STREAMS];  // frame whose job applies the stream's last commit
+string plan_commit_kind[NUM_STREAMS];
+int plan_rate_commits[NUM_STREAMS];
+int plan_limit_commits[NUM_STREAMS];
+string plan_kind[NUM_STREAMS];  // the job of the current frame end, in full
+string plan_class[NUM_STREAMS];  // the same with the fit given as short or full
+kind_gap_t kind_gaps[string];
+
+function automatic void plan_reset();
+  for (int s = 0; s < NUM_STREAMS; s++) begin
+    plan_lag[s] = 0;
+    plan_gop_log2[s] = 0;
+    for (int l = 0; l < PLAN_LEVELS; l++) plan_entries[s][l] = 0;
+    plan_commit_frame[s] = -1;
+    plan_commit_kind[s] = "";
+    plan_rate_commits[s] = 0;
+    plan_limit_commits[s] = 0;
+  end
+  for (int e = 0; e < PLAN_FRAME_ENDS; e++) begin
+    plan_silent[e] = '0;
+    plan_lead[e] = '0;
+    plan_rate_commit[e] = '0;
+    plan_limit_commit[e] = '0;
+  end
+  kind_gaps.delete();
+endfunction
+
+// N = 4, BITS_PER_FRAME 600 and one HGOP per intra period
+task automatic plan_stream(int s, int port, int gop_log2, int plant, int lag = 0);
+  stream_pattern[s] = PATTERN_SPREAD;
+  stream_plant[s] = plant;
+  plan_gop_log2[s] = gop_log2;
+  plan_lag[s] = lag;
+  config_stream(s, port, 4, 600, gop_log2, 0, 10, 51, 2, 1);
+endtask
+
+function automatic int position_level(int gop_log2, int position);
+  case (gop_log2)
+    0: return 0;
+    1: return position;
+    2: return position < 2 ? position : 2;
+    3: return LEVELS_G8[position];
+    default: return LEVELS_G16[position];
+  endcase
+endfunction
+
+// Names the job of frame f of stream s and counts the history entry it writes.
+function automatic void plan_name_job(int s, int f, bit silent);
+  int size;
+  int level;
+  string allocation;
+
+  size = 1 << plan_gop_log2[s];
+  allocation = "";
+  if (plan_commit_frame[s] == f) allocation = {" ", plan_commit_kind[s], " commit"};
+  else if (size > 1 && (f + 2) % size == 0) allocation = " hgop";
+  if (silent) begin
+    plan_kind[s] = {"no fit", allocation};
+    plan_class[s] = plan_kind[s];
+    return;
+  end
+  level = position_level(plan_gop_log2[s], f % size);
+  if (plan_entries[s][level] < HISTORY_DEPTH) plan_entries[s][level]++;
+  plan_kind[s] = {$sformatf("fit %0d", plan_entries[s][level]), allocation};
+  plan_class[s] = {plan_entries[s][level] == HISTORY_DEPTH ? "fit 16" : "short fit", allocation};
+endfunction
+
+function automatic void add_kind_gap(string key, longint gap, int s, int f);
+  if (!kind_gaps.exists(key)) begin
+    kind_gaps[key] = '{count: 0, worst: -1, worst_stream: 0, worst_frame: 0};
+  end
+  kind_gaps[key].count++;
+  if (gap > kind_gaps[key].worst) begin
+    kind_gaps[key].worst = gap;
+    kind_gaps[key].worst_stream = s;
+    kind_gaps[key].worst_frame = f;
+  end
+endfunction
+
+// Keeps each gap under the kinds of its job and of the job before, and each first job's
+// latency under its own kind.
+function automatic void tally_kinds(int run[$], int run_frames[$], longint ready[$],
+                                    longint finish[$], longint previous);
+  bit first;
+  bit previous_first;
+
+  previous_first = 1'b0;
+  for (int k = 0; k < run.size(); k++) begin
+    first = previous < ready[k];
+    if (first) begin
+      add_kind_gap({"first job: ", plan_class[run[k]]}, finish[k] - ready[k], run[k],
+                   run_frames[k]);
+    end else if (k > 0) begin
+      add_kind_gap({plan_class[run[k - 1]], previous_first ? " (first)" : "", " > ",
+                    plan_class[run[k]]}, finish[k] - previous, run[k], run_frames[k]);
+    end
+    previous_first = first;
+    previous = finish[k];
+  end
+endfunction
+
+// The noun is set by if, because in a $display argument Verilator pads a string picked by ?: to
+// its longer operand.
+function automatic void report_kind_gaps();
+  string noun;
+  foreach (kind_gaps[key]) begin
+    if (key.substr(0, 9) != "first job:") noun = "gaps";
+    else if (kind_gaps[key].count > 1) noun = "latencies";
+    else noun = "latency";
+    if (noun == "gaps" && kind_gaps[key].count == 1) noun = "gap";
+    $display("job kinds %s: worst %0d (stream %0d frame %0d) of %0d %s", key,
+             kind_gaps[key].worst, kind_gaps[key].worst_stream, kind_gaps[key].worst_frame,
+             kind_gaps[key].count, noun);
+  end
+endfunction
+
+// The plan must have placed at least one job of the kind behind one of the other.
+function automatic void expect_kind_gap(string key);
+  if (!kind_gaps.exists(key)) note_mismatch($sformatf("nothing measured for job kinds %s", key));
+endfunction
+
+// COMMITS OF A PLAN
+// A rate commit changes BITS_PER_FRAME and BUF_SIZE, and a limit commit the weights, qp_min,
+// qp_max, buf_step and the watermarks. Each kind alternates between two sets, so every commit
+// changes the shadow.
+task automatic plan_write(int s, int offset, int data);
+  apb_command command;
+  apb_access(1'b1, stream_reg(s, offset), data, 'hF, command);
+  if (command.slverr) begin
+    note_mismatch($sformatf("stream %0d: shadow write to 0x%02h refused before its commit", s,
+                            offset));
+  end
+endtask
+
+task automatic expect_commit_bit(int s, bit pending, string when);
+  int ctrl;
+  apb_read(stream_reg(s, OFFSET_CTRL), ctrl);
+  if (ctrl[2] != pending) begin
+    note_mismatch($sformatf("stream %0d: CTRL.commit %0d %s, expected %0d", s, ctrl[2], when,
+                            pending));
+  end
+endtask
+
+task automatic plan_commit(int s, int f, bit rate);
+  bit other;
+  int bits;
+
+  if (rate) begin
+    plan_rate_commits[s]++;
+    other = plan_rate_commits[s] % 2;
+    bits = other ? 720 : 600;
+    plan_write(s, OFFSET_BITS_PER_FRAME, bits);
+    plan_write(s, OFFSET_BUF_SIZE, bits * 8);
+  end else begin
+    plan_limit_commits[s]++;
+    other = plan_limit_commits[s] % 2;
+    plan_write(s, OFFSET_CFG0, stream_port[s] | (plan_gop_log2[s] << 4) |
+                               ((other ? 14 : 10) << 8) | ((other ? 46 : 51) << 16) |
+                               ((other ? 3 : 2) << 24));
+    plan_write(s, OFFSET_BUF_HIGH, other ? 4000 : 3600);
+    plan_write(s, OFFSET_BUF_LOW, other ? 800 : 1200);
+    plan_write(s, OFFSET_WEIGHTS_A, other ? 32'h10_14_18_20 : 32'h0C_10_14_20);
+    plan_write(s, OFFSET_WEIGHTS_B, other ? 32'h0000_0C0E : 32'h0000_080A);
+  end
+  apb_write(stream_reg(s, OFFSET_CTRL), CTRL_ENABLE | CTRL_COMMIT);
+  expect_commit_bit(s, 1'b1, $sformatf("after the commit write of frame %0d", f));
+  plan_commit_frame[s] = f;
+  plan_commit_kind[s] = rate ? "rate" : "limit";
+endtask
+
+// RUN OF A PLAN
+// As run_job_frames, with each stream's frames counted from its lag. Leading streams end their
+// frame in a transfer of their own one cycle before the others, so their jobs run first. A
+// commit is written at the start of the frame whose frame end carries it. With one HGOP per
+// intra period at G = 1 every record begins an intra period, so both groups apply at record
+// f + 2, which job f prepares, and CTRL.commit clears with job f + 1.
+task automatic run_plan_frames(input int streams[$], input int frame_ends, output job_gaps_t total);
+  logic [NUM_STREAMS-1:0] mask;
+  logic [NUM_STREAMS-1:0] lead;
+  logic [NUM_STREAMS-1:0] silent;
+  block_item items[$];
+  longint complete;
+  longint fe_at;
+  longint fe_cycles[NUM_STREAMS];
+  longint previous;
+  longint ready[$];
+  longint finish[$];
+  int active[$];
+  int frames[$];
+  int after[$];
+  int after_frames[$];
+  int run[$];
+  int run_frames[$];
+  string label;
+  string kinds;
+  job_gaps_t gaps;
+
+  total = no_job_gaps();
+  previous = -1;
+  for (int e = 0; e < frame_ends; e++) begin
+    // streams of the frame end in run order
+    active.delete();
+    frames.delete();
+    after.delete();
+    after_frames.delete();
+    mask = '0;
+    lead = plan_lead[e];
+    silent = plan_silent[e];
+    foreach (streams[k]) begin
+      if (e < plan_lag[streams[k]]) continue;
+      mask[streams[k]] = 1'b1;
+      if (lead[streams[k]]) begin
+        active.push_back(streams[k]);
+        frames.push_back(e - plan_lag[streams[k]]);
+      end else begin
+        after.push_back(streams[k]);
+        after_frames.push_back(e - plan_lag[streams[k]]);
+      end
+    end
+    lead &= mask;
+    active = {active, after};
+    frames = {frames, after_frames};
+    label = $sformatf("frame end %0d", e);
+
+    // commits
+    if (e > 0) wait_until(fe_last_cycle + guard_cycles - JOB_LEAD);
+    foreach (active[k]) begin
+      if (plan_rate_commit[e][active[k]]) plan_commit(active[k], frames[k], 1'b1);
+      if (plan_limit_commit[e][active[k]]) plan_commit(active[k], frames[k], 1'b0);
+    end
+
+    // requests and feedback
+    items.delete();
+    for (int v = 0; v < 4; v++) begin
+      foreach (active[k]) begin
+        if (silent[active[k]]) continue;
+        send_request(stream_port[active[k]], active[k], frames[k], v);
+        items.push_back(last_directed(stream_port[active[k]]));
+      end
+    end
+    wait_quiet();
+    complete = 0;
+    foreach (items[k]) begin
+      if (items[k].fb_accept_cycle < 0) begin
+        note_mismatch($sformatf("stream %0d frame %0d block %0d: no feedback before the frame end",
+                                items[k].stream, items[k].frame, items[k].block));
+      end else if (items[k].fb_accept_cycle > complete) begin
+        complete = items[k].fb_accept_cycle;
+      end
+    end
+
+    // frame end
+    fe_at = complete + 60;
+    if (e > 0 && fe_at < fe_last_cycle + guard_cycles) fe_at = fe_last_cycle + guard_cycles;
+    send_frame_end(lead != '0 ? lead : mask, fe_at);
+    foreach (active[k]) fe_cycles[active[k]] = fe_last_cycle;
+    if (lead != '0 && (mask & ~lead) != '0) begin
+      send_frame_end(mask & ~lead, fe_last_cycle + 1);
+      foreach (after[k]) fe_cycles[after[k]] = fe_last_cycle;
+    end
+
+    // jobs
+    kinds = "";
+    foreach (active[k]) begin
+      plan_name_job(active[k], frames[k], silent[active[k]]);
+      kinds = {kinds, $sformatf(" %0d:%0d %s", active[k], frames[k], plan_kind[active[k]])};
+      if (k < active.size() - 1) kinds = {kinds, ","};
+    end
+    wait_until(fe_last_cycle + guard_cycles - JOB_READ_AHEAD);
+    read_jobs(label, active, frames, fe_cycles, run, run_frames, ready, finish);
+    $display("jobs of %s: kinds (stream:frame)%s", label, kinds);
+    gaps = no_job_gaps();
+    measure_job_frames(gaps, label, run_frames, run, ready, finish, previous, 1'b1);
+    tally_kinds(run, run_frames, ready, finish, previous);
+    add_job_gaps(total, gaps);
+    if (finish.size() > 0) previous = finish[finish.size() - 1];
+
+    // commits cleared
+    foreach (active[k]) begin
+      if (plan_commit_frame[active[k]] == frames[k] - 1) begin
+        expect_commit_bit(active[k], 1'b0, $sformatf("once JOB_FRAME shows frame %0d", frames[k]));
+      end
+    end
+  end
+endtask
