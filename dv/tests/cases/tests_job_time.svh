@@ -665,3 +665,54 @@ task automatic run_plan_frames(input int streams[$], input int frame_ends, outpu
     end
   end
 endtask
+
+// G = 16 AND G = 1 IN ONE QUEUE
+// Four streams at G = 16 alternate in the queue with four at G = 1, over 40 frame ends. The G = 1
+// streams run the steady plant, so their one level holds 16 entries from the job of frame 15 on
+// and every fit bounds xi2. The G = 16 streams run the uniform plant with lags of 0, 4, 8 and 12
+// frame ends, so their levels hold few entries and their HGOPs begin in different frame ends.
+// From frame end 16 on, each G = 16 stream sends no request in two frame ends of four. Its job
+// then runs no fit and has a short allocation unless its record begins an HGOP. Stream 2 opens
+// every run, so a job without a fit opens the run in half the frame ends and a short fit in the
+// other half, and the other G = 16 streams sit between two G = 1 streams. Only the limit of 262
+// applies, since the histories are mixed.
+//
+// GUARD_CYCLES 4,000 and FB_TIMEOUT 500 break the rule that FB_TIMEOUT plus 64 job times stay
+// within the guard. Eight jobs share the queue and no feedback is lost, so 500 plus eight job
+// times (2,596 cycles) is what the rule protects, well within the guard.
+localparam int CROSS_STREAMS[8] = '{2, 9, 20, 27, 38, 45, 56, 63};
+localparam int CROSS_FRAME_ENDS = 40;
+localparam int CROSS_FROM = 16;
+
+task automatic test_job_time_cross();
+  int streams[$];
+  job_gaps_t total;
+
+  reset_block();
+  set_guard(4000);
+  set_fb_timeout(500);
+  for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 0;
+  plan_reset();
+  foreach (CROSS_STREAMS[k]) begin
+    streams.push_back(CROSS_STREAMS[k]);
+    if (k % 2 == 0) plan_stream(CROSS_STREAMS[k], k % NUM_PORTS, 4, PLANT_UNIFORM, 2 * k);
+    else plan_stream(CROSS_STREAMS[k], k % NUM_PORTS, 0, PLANT_STEADY);
+  end
+  for (int e = CROSS_FROM; e < CROSS_FRAME_ENDS; e++) begin
+    for (int k = 0; k < $size(CROSS_STREAMS); k += 2) begin
+      if ((e + k / 2) % 4 < 2) plan_silent[e][CROSS_STREAMS[k]] = 1'b1;
+    end
+  end
+  foreach (streams[k]) start_stream(streams[k]);
+  wait_active(streams[0], streams[streams.size() - 1] - streams[0] + 1);
+
+  run_plan_frames(streams, CROSS_FRAME_ENDS, total);
+  report_job_gaps($sformatf("over %0d frame ends", CROSS_FRAME_ENDS), total);
+  report_kind_gaps();
+  expect_kind_gap("first job: no fit");
+  expect_kind_gap("no fit (first) > fit 16");
+  expect_kind_gap("no fit > fit 16");
+  expect_kind_gap("short fit > fit 16");
+  expect_kind_gap("fit 16 > no fit");
+  check_registers(0, NUM_STREAMS);
+endtask
