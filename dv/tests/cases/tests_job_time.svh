@@ -716,3 +716,77 @@ task automatic test_job_time_cross();
   expect_kind_gap("fit 16 > no fit");
   check_registers(0, NUM_STREAMS);
 endtask
+
+// COMMITS BEHIND SHORT JOBS
+// Five G = 1 streams on the steady plant commit every fourth frame end from frame end 16 on, once
+// their level holds 16 entries. Each makes eight commits, a rate commit, two limit commits and a
+// rate commit in turn. In half of them the job before the commit job runs no fit, and in the
+// other half it fits a short level:
+//
+// * streams 5, 19, 33 and 61 follow G = 16 streams on the uniform plant (3, 12, 26 and 54),
+//   which are at position 1 or 9 of their HGOP (levels 1 and 2, with one to six entries) in
+//   frames with requests and at position 5 or 13 in frames without;
+// * stream 3 opens every run from frame end 23 on, which ends its frame 0, so the last six
+//   commits of stream 5 come right behind a first job, and its first two open the run;
+// * stream 47 follows stream 40, a G = 1 stream that sends no request in half of those frames
+//   and fits 16 entries in the other half.
+//
+// No job right ahead of a commit job prepares the first record of a G = 16 HGOP, so each has a
+// short allocation. CTRL.commit must read 1 after the commit write at the start of the frame and
+// 0 once JOB_FRAME shows the job after the commit job (Commit). Only the limit of 262 applies.
+//
+// GUARD_CYCLES 4,000 and FB_TIMEOUT 500 break the rule that FB_TIMEOUT plus 64 job times stay
+// within the guard. Ten jobs share the queue and no feedback is lost, so 500 plus ten job times
+// (3,120 cycles) is what the rule protects, within the guard.
+localparam int COMMIT_STREAMS[10] = '{3, 5, 12, 19, 26, 33, 40, 47, 54, 61};
+localparam int COMMIT_GOP_LOG2[10] = '{4, 0, 4, 0, 4, 0, 0, 0, 4, 0};
+localparam int COMMIT_LAG[10] = '{23, 0, 0, 0, 2, 0, 0, 0, 1, 0};
+localparam int COMMIT_FIRST[10] = '{-1, 16, -1, 17, -1, 19, -1, 16, -1, 18};  // frame end
+localparam int COMMIT_FRAME_ENDS = 50;
+localparam int COMMITS = 8;
+
+task automatic test_job_time_commit();
+  int streams[$];
+  int e;
+  job_gaps_t total;
+
+  reset_block();
+  set_guard(4000);
+  set_fb_timeout(500);
+  for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 0;
+  plan_reset();
+  foreach (COMMIT_STREAMS[k]) begin
+    streams.push_back(COMMIT_STREAMS[k]);
+    plan_stream(COMMIT_STREAMS[k], k % NUM_PORTS, COMMIT_GOP_LOG2[k],
+                COMMIT_GOP_LOG2[k] == 0 ? PLANT_STEADY : PLANT_UNIFORM, COMMIT_LAG[k]);
+  end
+
+  // commits, and the frames without requests ahead of them
+  foreach (COMMIT_STREAMS[k]) begin
+    if (COMMIT_FIRST[k] < 0) continue;
+    for (int j = 0; j < COMMITS; j++) begin
+      e = COMMIT_FIRST[k] + 4 * j;
+      if ((j + 1) % 4 < 2) plan_rate_commit[e][COMMIT_STREAMS[k]] = 1'b1;
+      else plan_limit_commit[e][COMMIT_STREAMS[k]] = 1'b1;
+      if (j % 2 == 1) plan_silent[e][COMMIT_STREAMS[k - 1]] = 1'b1;
+    end
+  end
+
+  foreach (streams[k]) start_stream(streams[k]);
+  wait_active(streams[0], streams[streams.size() - 1] - streams[0] + 1);
+
+  run_plan_frames(streams, COMMIT_FRAME_ENDS, total);
+  report_job_gaps($sformatf("over %0d frame ends", COMMIT_FRAME_ENDS), total);
+  report_kind_gaps();
+  expect_kind_gap("first job: fit 16 rate commit");
+  expect_kind_gap("first job: fit 16 limit commit");
+  expect_kind_gap("no fit (first) > fit 16 rate commit");
+  expect_kind_gap("no fit (first) > fit 16 limit commit");
+  expect_kind_gap("short fit (first) > fit 16 rate commit");
+  expect_kind_gap("short fit (first) > fit 16 limit commit");
+  expect_kind_gap("no fit > fit 16 rate commit");
+  expect_kind_gap("no fit > fit 16 limit commit");
+  expect_kind_gap("short fit > fit 16 rate commit");
+  expect_kind_gap("short fit > fit 16 limit commit");
+  check_registers(0, NUM_STREAMS);
+endtask
