@@ -291,6 +291,7 @@ module tb;
       "job_time_nofit": fork test_job_time_nofit(); join
       "job_time_cross": fork test_job_time_cross(); join
       "job_time_commit": fork test_job_time_commit(); join
+      "job_time_split": fork test_job_time_split(); join
       "isolation": fork test_isolation(); join
       "isolation_collide": fork test_isolation_collide(); join
       "reset_quiet": fork test_reset_quiet(); join

@@ -790,3 +790,69 @@ task automatic test_job_time_commit();
   expect_kind_gap("short fit > fit 16 limit commit");
   check_registers(0, NUM_STREAMS);
 endtask
+
+// HGOP SPLITS BEHIND SHORT JOBS
+// Four pairs of G = 16 streams and two G = 1 streams share one queue over 55 frame ends. In each
+// pair the second stream runs the steady plant, and its jobs of frames 14, 30 and 46 prepare a
+// record that begins an HGOP, so their allocation splits the budget over five levels. Their fits
+// read 7, 15 and 16 entries of level 4. The first stream of the pair runs the uniform plant two
+// frames ahead, so at those frame ends it is at position 0 of an HGOP (level 0, two or three
+// entries) and its record does not begin one. It sends no request in that frame at the first and
+// third split of pairs 0 and 1 and at the second split of pairs 2 and 3, and fits its short level
+// at the others. The frame ends of pair 2 lead at its splits, so pairs 0 and 2 open the run there
+// while pairs 1 and 3 stay in the middle of it. The lags of the pairs differ by 1 or 3 frame
+// ends, so no two splits fall in one frame end. The G = 1 streams (10 and 42) run behind pairs 0
+// and 2 and hold 16 entries from frame 15 on. Only the limit of 262 applies.
+//
+// GUARD_CYCLES 4,000 and FB_TIMEOUT 500 break the rule that FB_TIMEOUT plus 64 job times stay
+// within the guard. Ten jobs share the queue and no feedback is lost, so 500 plus ten job times
+// (3,120 cycles) is what the rule protects, within the guard.
+localparam int SPLIT_STREAMS[10] = '{1, 2, 10, 17, 18, 33, 34, 42, 49, 50};
+localparam int SPLIT_GOP_LOG2[10] = '{4, 4, 0, 4, 4, 4, 4, 0, 4, 4};
+localparam int SPLIT_LAG[10] = '{0, 2, 0, 1, 3, 4, 6, 0, 5, 7};
+localparam int SPLIT_PAIRS[4] = '{0, 3, 5, 8};  // index of the first stream of each pair
+localparam int SPLIT_FRAME_ENDS = 55;
+
+task automatic test_job_time_split();
+  int streams[$];
+  int first;
+  int e;
+  job_gaps_t total;
+
+  reset_block();
+  set_guard(4000);
+  set_fb_timeout(500);
+  for (int p = 0; p < NUM_PORTS; p++) port_fb_offset[p] = 0;
+  plan_reset();
+  foreach (SPLIT_STREAMS[k]) begin
+    streams.push_back(SPLIT_STREAMS[k]);
+    plan_stream(SPLIT_STREAMS[k], k % NUM_PORTS, SPLIT_GOP_LOG2[k], PLANT_STEADY, SPLIT_LAG[k]);
+  end
+  foreach (SPLIT_PAIRS[pair]) begin
+    first = SPLIT_PAIRS[pair];
+    stream_plant[SPLIT_STREAMS[first]] = PLANT_UNIFORM;
+    for (int m = 0; m < 3; m++) begin
+      e = SPLIT_LAG[first + 1] + 14 + 16 * m;
+      if ((m % 2 == 0) == (pair < 2)) plan_silent[e][SPLIT_STREAMS[first]] = 1'b1;
+      if (pair == 2) begin
+        plan_lead[e][SPLIT_STREAMS[first]] = 1'b1;
+        plan_lead[e][SPLIT_STREAMS[first + 1]] = 1'b1;
+      end
+    end
+  end
+  foreach (streams[k]) start_stream(streams[k]);
+  wait_active(streams[0], streams[streams.size() - 1] - streams[0] + 1);
+
+  run_plan_frames(streams, SPLIT_FRAME_ENDS, total);
+  report_job_gaps($sformatf("over %0d frame ends", SPLIT_FRAME_ENDS), total);
+  report_kind_gaps();
+  expect_kind_gap("no fit (first) > short fit hgop");
+  expect_kind_gap("no fit (first) > fit 16 hgop");
+  expect_kind_gap("short fit (first) > short fit hgop");
+  expect_kind_gap("short fit (first) > fit 16 hgop");
+  expect_kind_gap("no fit > short fit hgop");
+  expect_kind_gap("no fit > fit 16 hgop");
+  expect_kind_gap("short fit > short fit hgop");
+  expect_kind_gap("short fit > fit 16 hgop");
+  check_registers(0, NUM_STREAMS);
+endtask
