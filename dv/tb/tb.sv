@@ -290,6 +290,9 @@ module tb;
       "job_time_mixed": fork test_job_time_mixed(); join
       "job_time_full": fork test_job_time_full(); join
       "job_time_nofit": fork test_job_time_nofit(); join
+      "job_time_cross": fork test_job_time_cross(); join
+      "job_time_commit": fork test_job_time_commit(); join
+      "job_time_split": fork test_job_time_split(); join
       "job_time_late": fork test_job_time_late(); join
       "isolation": fork test_isolation(); join
       "isolation_collide": fork test_isolation_collide(); join

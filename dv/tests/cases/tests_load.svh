@@ -44,18 +44,19 @@ function automatic longint frame_complete(int s, int frame, longint fe_cycle);
   return complete;
 endfunction
 
-// Jobs are given in the order they ran, and previous is the finish of the job before the first
-// of them (-1 for none). The first job given has no earlier ready cycle to compare with, so it is
+// Jobs are given in the order they ran, each with its frame, and previous is the finish of the
+// job before the first of them (-1 for none). The first job given has no earlier ready cycle to compare with, so it is
 // held to its ready bound. With limit set, every gap over the job time is a mismatch. The ready
 // bound is checked whatever limit is.
 // A start job shows no finish, so the job given at index start_before, which ran behind one, is
 // held to two job times after the job before the start. Where that job is ready after the one
 // before, its ready bound takes the same two job times, because the start's own ready cycle is
 // not known here.
-function automatic void measure_jobs(inout job_gaps_t total, input int frame, input int streams[$],
-                                     input longint ready[$], input longint finish[$],
-                                     input longint previous, input bit limit,
-                                     input int start_before = -1);
+function automatic void measure_job_frames(inout job_gaps_t total, input string label,
+                                           input int frames[$], input int streams[$],
+                                           input longint ready[$], input longint finish[$],
+                                           input longint previous, input bit limit,
+                                           input int start_before = -1);
   job_gaps_t gaps;
   string gap_text;
   string late_text;
@@ -85,14 +86,14 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
         if (gap > gaps.worst) begin
           gaps.worst = gap;
           gaps.worst_stream = streams[k];
-          gaps.worst_frame = frame;
+          gaps.worst_frame = frames[k];
         end
       end
       if (gap > gap_limit) begin
         gaps.over++;
         if (limit) begin
           note_mismatch($sformatf("stream %0d: job of frame %0d finished %0d cycles after the previous, limit %0d",
-                                  streams[k], frame, gap, gap_limit));
+                                  streams[k], frames[k], gap, gap_limit));
         end
       end
       previous = finish[k];
@@ -111,25 +112,36 @@ function automatic void measure_jobs(inout job_gaps_t total, input int frame, in
     if (!behind && job_time > gaps.late_worst) begin
       gaps.late_worst = job_time;
       gaps.late_stream = streams[k];
-      gaps.late_frame = frame;
+      gaps.late_frame = frames[k];
     end
     if (bound - finish[k] < gaps.late_slack) gaps.late_slack = bound - finish[k];
     if (finish[k] > bound) begin
       gaps.late_over++;
       note_mismatch($sformatf("stream %0d: job of frame %0d ready @%0d finished @%0d, past the later of %0d after ready and %0d after the previous finish @%0d",
-                              streams[k], frame, ready[k], finish[k], JOB_RUN_FIRST, gap_limit,
+                              streams[k], frames[k], ready[k], finish[k], JOB_RUN_FIRST, gap_limit,
                               previous));
     end
     previous = finish[k];
   end
 
-  $display("jobs of frame %0d: ready after the previous (stream:cycles)%s, gaps%s", frame,
-           late_text, gap_text);
+  $display("jobs of %s: ready after the previous (stream:cycles)%s, gaps%s", label, late_text,
+           gap_text);
   if (gaps.count > 0) begin
-    $display("jobs of frame %0d: gap mean %0.1f worst %0d over %0d gaps, %0d over %0d", frame,
+    $display("jobs of %s: gap mean %0.1f worst %0d over %0d gaps, %0d over %0d", label,
              real'(gaps.sum) / gaps.count, gaps.worst, gaps.count, gaps.over, JOB_GAP_LIMIT);
   end
   add_job_gaps(total, gaps);
+endfunction
+
+// The same for jobs that all belong to one frame
+function automatic void measure_jobs(inout job_gaps_t total, input int frame, input int streams[$],
+                                     input longint ready[$], input longint finish[$],
+                                     input longint previous, input bit limit,
+                                     input int start_before = -1);
+  int frames[$];
+  foreach (streams[k]) frames.push_back(frame);
+  measure_job_frames(total, $sformatf("frame %0d", frame), frames, streams, ready, finish,
+                     previous, limit, start_before);
 endfunction
 
 function automatic void add_job_gaps(inout job_gaps_t total, input job_gaps_t gaps);
