@@ -71,12 +71,12 @@ ifeq ($(DESIGN_NAME),mrc_fit)
 export MACRO_PIN_TRACK_OFFSET = 0.016
 endif
 
-# At the default utilization the queue macro of mrc_fit sits where three M4
-# wires end within the spacing of its supply rails at the pin edge, and the
-# router left 9 violations there. A utilization of 43% moves the macro off
-# that alignment (38% routes clean too).
+# At 40% and 43% utilization the queue macro of mrc_fit sat where M4 wires
+# end within the spacing of its supply rails at the pin edge, and the router
+# left violations there. A utilization of 38% moves the macro off that
+# alignment.
 ifeq ($(DESIGN_NAME),mrc_fit)
-export CORE_UTILIZATION = 43
+export CORE_UTILIZATION = 38
 endif
 
 # The clock tree of mrc_fit matches the deep tree inside the engine, and its
