@@ -780,3 +780,114 @@ and no RTL of it was written.
      - low
      - plan withdrawn
      - none, no RTL
+
+Job pipeline review
+-------------------
+
+Two changes were planned for the job time behind a short job: the fit
+reaches the history bank in three phases of four, and ``mrc_alloc`` takes
+each job's descriptor when the job leaves the fit's front end and its fit
+result before the level read. Two reviewers with no part in
+the change read the requirements, the interface specification, the
+microarchitecture note and the plan with the stage figures measured on the
+RTL before it. Each built a cycle model from those figures, which gave the
+two failing tests within a few cycles of their measured 272 and 280, and
+worked cases through it without the RTL. The plan was fixed before its RTL
+was written, and two changes were added from the review: the share divide of
+the frame target forms only the 32 quotient bits that the target can hold,
+and the interface bounds a job whose frame closes while the job before it
+runs from its own ready cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - a job with 16 entries whose frame is closed one cycle before the
+       previous job finishes still needs its front end, fit and allocation
+       in series, about 356 cycles from ready, so the rule of 262 from the
+       previous finish cannot be met, and a chain of such jobs misses the
+       run bound from its third job
+     - high
+     - the interface (Timeout and guard) holds a job that is ready no
+       later than the previous job to 262, and every job to the later of
+       its ready cycle + 480 and the previous finish + 262. The guard rule
+       follows as before
+     - ``job_time_late`` (jobs ready 1 to 200 cycles before the previous
+       finish take 321 to 380 cycles from ready)
+   * - a job with no fit and an allocation of 87 to 93 cycles (no budget
+       left, or a uniform target) opens the run, and the 16-entry job behind
+       it has a 178-cycle fit and a ratio target, with or without a commit:
+       264 to 272 cycles
+     - high
+     - the share divide forms 32 quotient bits in 16 steps instead of 76 in
+       38, with an overflow test that saturates the target as before
+     - ``job_time_cross``, ``job_time_commit`` and ``job_time_split``: at
+       most 217 cycles behind a job with no fit or a short fit at the head
+       of the run (312, 301 and 348 on the RTL before the change)
+   * - the plan let ``mrc_alloc`` take the result as soon as it held the
+       descriptor, and the read data of budget word 0 would then overwrite
+       the new model offset, so the record and word 0 would keep the old one
+       without any error
+     - high
+     - the result is taken only in the level-read state, after the word
+       reads and the commit apply, and the write-back of word 0 takes the
+       offset from the result
+     - every top-level test against the model (``mrc_alloc_checker`` holds
+       one result per job, of the held job)
+   * - if both records of a start job waited for a result, a start with an
+       empty queue would never finish, and with jobs behind it each job
+       would take the next one's result
+     - high
+     - a start job takes its one result at record 0's level read, and
+       record 1 does not wait
+     - ``mrc_alloc_checker`` and every test that starts streams
+   * - a batch of 64 aligned streams at HGOP 16 in which every record begins
+       an HGOP is bound by ``mrc_alloc`` at about 203 cycles a job (236 with
+       a commit on every stream), and the specification did not say over
+       which jobs the mean is taken
+     - medium
+     - the shorter share divide takes 22 cycles off each such job, and the
+       interface takes the mean over jobs that are ready no later than the
+       job before them while every history holds 16 entries
+     - ``job_time_full`` (means 179.3 and 178.9). The aligned batch at HGOP
+       16 is not run, and the known issues list it
+   * - the commit's cost was not given, and a job with a commit, a
+       five-level split and a ratio target that runs no fit takes its whole
+       allocation after the job before it
+     - medium
+     - the commit's shadow read and apply stay ahead of the result, so a
+       fitted job's commit runs during its fit. Commit jobs finish at most
+       217 cycles after the job before them
+     - ``job_time_commit``
+   * - the margin of the ``job_time_mixed`` shape rested on the longest
+       engine run seen (178 cycles), not on a bound
+     - medium
+     - the shorter divide and the faster history reads restore the margin
+       (``job_time_mixed`` now at most 208). The engine's bound is not
+       derived, which the known issues list
+     - ``job_time_mixed``, the fit testbench
+   * - history reads in the block phases return data in three of four
+       cycles, and the plan did not say how they are matched to their
+       requests or how the debug window's reads share the alloc phase
+     - medium
+     - every fit read carries its kind and entry through the return pipe.
+       A debug read takes any alloc-phase slot that ``mrc_alloc`` leaves
+       free, and it issues nothing while it waits for a result
+     - ``mrc_ctx_checker`` (one datum per fit read) and ``debug_reads``
+   * - moving the frame sum clear ahead of the level read would add a slot
+       to every allocation that runs alone
+     - low
+     - the clear stays after the level read, and the budget unit starts once
+       the apply is done and budget word 1 is in
+     - the job-time tests
+   * - the plan did not say that a job dropped in the front end pushes no
+       descriptor and loads no result, or that the record of frame f + 2
+       reads the level that job f writes at many positions besides HGOP 1
+     - low
+     - both are stated. ``mrc_alloc`` always waits for the result before the
+       level read
+     - ``mrc_fit_checker`` (descriptors and results in queue order)

@@ -99,7 +99,7 @@ full size as a hierarchy of blocks instead:
 * ``mrc_fit_engine`` is synthesized with both predictor instances kept as
   black boxes, one module for each width, and the abstract views stand for
   them in its layout. What is left is 32,302 cells.
-* ``mrc_fit`` is synthesized with the engine as a black box (17,014
+* ``mrc_fit`` is synthesized with the engine as a black box (17,607
   cells) and takes the engine's own abstract views in the same way.
 
 The parts of both are also laid out as units of their own, so that a
@@ -125,7 +125,7 @@ Settings
 Every unit takes the same ``config.mk`` and SDC. A setting for some units is
 keyed on the unit's top module in ``config.mk``, with its reason beside it.
 
-* Floorplan. Core utilization is 40% (43% for ``mrc_fit``, see below) with
+* Floorplan. Core utilization is 40% (38% for ``mrc_fit``, see below) with
   an aspect ratio of 1, placement density 0.60 and a macro halo of 2 um.
 * Corners. Timing is signed off at the slow (WC) and fast (BC) corners of the
   platform. The fakeram and fakeregfile macros have one Liberty file each,
@@ -165,12 +165,11 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   on that track stays clear of the rails, and the unit routes without a
   violation. The script finds that track from the core edge of each run, so
   the setting holds when the core size changes.
-* Utilization of ``mrc_fit``. At 40% the core of the current RTL put the
-  queue macro where three M4 wires end within the spacing of its supply
-  rails at the pin edge, and the router left 9 violations there (end-of-line
-  and metal spacing and one short on M4). At 43% the macro sits off that
-  alignment and the unit routes without a violation, as it also does at
-  38%.
+* Utilization of ``mrc_fit``. At 40% and at 43% the queue macro sat where
+  M4 wires end within the spacing of its supply rails at the pin edge, and
+  the router left violations there (end-of-line and metal spacing on M4, 3 of
+  them at 43% on the RTL of this tree). At 38% the macro sits off that
+  alignment and the unit routes without a violation.
 * Blocks. A block routes no higher than the layer of its supply pins, so
   that the unit that holds it can reach those pins with straps on the layer
   above. The predictors take the platform's supply grid for blocks, with pins
@@ -185,9 +184,9 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   missed hold by 194 ps (WC) and 58.5 ps (BC) on the RTL before the loop
   limits. A hook after clock tree
   synthesis (``syn/hold_repair.tcl``) repairs hold again with a higher limit.
-  The unit then carries about 17,800 hold buffers in the last run (5,522
-  from the flow's repair and 9,200 from the hook after clock tree synthesis,
-  and 3,091 from the repair after global routing), which a layout of the
+  The unit then carries about 17,700 hold buffers in the last run (5,872
+  from the flow's repair and 8,807 from the hook after clock tree synthesis,
+  and 3,065 from the repair after global routing), which a layout of the
   whole design, where
   these inputs come from registers on the same tree, would not need.
 * Sign-off figures. A hook (``syn/signoff_report.tcl``) writes the worst
@@ -224,11 +223,11 @@ synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
      - pass
    * - ``mrc_ctx``
      - full, 14 macros
-     - 5,891
-     - 944.9
-     - 991.3
-     - 45.9
-     - 38.6
+     - 5,896
+     - 912.8
+     - 985.0
+     - 51.0
+     - 38.8
      - pass
    * - ``mrc_ledger``
      - 1 port, 4 streams, 256 entries, 2 macros
@@ -256,19 +255,19 @@ synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
      - pass
    * - ``mrc_alloc``
      - full
-     - 22,747
-     - 432.4
-     - 1169.7
-     - 25.4
-     - 32.6
+     - 22,973
+     - 373.9
+     - 976.8
+     - 28.4
+     - 31.6
      - pass
    * - ``mrc_fit_queue``
      - full, 1 macro
-     - 5,643
-     - 709.0
-     - 881.4
-     - 12.9
-     - 29.3
+     - 5,614
+     - 713.5
+     - 885.9
+     - 20.4
+     - 35.2
      - pass
    * - ``mrc_fit_average``
      - full
@@ -360,11 +359,11 @@ synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
      - pass
    * - ``mrc_fit``
      - full, 1 block, 1 macro
-     - 17,014
-     - 176.2
-     - 1054.7
-     - 62.1
-     - 32.0
+     - 17,607
+     - 223.5
+     - 1086.5
+     - 35.9
+     - 30.0
      - pass
 
 Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,

@@ -425,6 +425,32 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - as ``job_time_mixed``, with stream 32's job of frame 23 held to two
        job times after stream 25's, because the restart's start work runs
        between them
+   * - ``job_time_cross``
+     - streams 2, 20, 38 and 56 at G = 16 on the uniform plant with lags of
+       0, 4, 8 and 12 frame ends, alternating in the queue with streams 9,
+       27, 45 and 63 at G = 1 on the steady plant, 40 frame ends, from frame
+       end 16 each G = 16 stream without requests in two frame ends of four,
+       so a job with no fit or a short fit opens the run or sits between two
+       jobs that fit 16 entries
+     - as ``job_time_mixed``, and every pairing named in the test (a first
+       job with no fit, no fit or a short fit ahead of a 16-entry fit, a
+       16-entry fit ahead of no fit) seen at least once
+   * - ``job_time_commit``
+     - five G = 1 streams with 16 entries, each committing every fourth frame
+       end from frame end 16 (rate, limits, limits, rate), behind G = 16
+       streams at short levels that fit or send no request, or behind a
+       G = 1 stream that sends no request in half of those frames, and
+       stream 3 opening every run from frame end 23
+     - as ``job_time_mixed``, and CTRL.commit set after each commit write and
+       clear once JOB_FRAME shows the job after the commit job (Commit)
+   * - ``job_time_split``
+     - four pairs of G = 16 streams and streams 10 and 42 at G = 1, 55 frame
+       ends. The second stream of each pair prepares a record that begins an
+       HGOP at frames 14, 30 and 46 (a split over five levels, with fits of
+       7, 15 and 16 entries of level 4), right behind its pair's first
+       stream, which fits a short level or sends no request, at the head of
+       the run or in the middle of it
+     - as ``job_time_mixed``, with every named pairing seen
    * - ``job_time_late``
      - streams 2, 9, 16, 23, 30, 37, 44 and 51 set up as in
        ``job_time_full``, 25 frames, GUARD_CYCLES 5,000 and FB_TIMEOUT
@@ -647,26 +673,26 @@ column gives the I frames first and then the levels from 0 up.
      - 0 (0.082), 5 (0.082), 8 (0.100), 9 (0.081)
      - 4, 4, 6, 10
      - 1.00, 1.00, 1.80
-     - 27 of 319
+     - 0 of 319
    * - 8
      - 6 of 10
      - 0 (0.105), 3 (0.084), 6 (0.082), 8 (0.110)
      - 0, 4, 6, 13, 16
      - 1.00, 1.00, 2.05, 2.91
-     - 15 of 319
+     - 0 of 319
    * - 16
      - 0 of 10
      - all, 0.093 to 0.169
      - 0, 0, 8, 13, 16, 16
      - 1.00, 1.00, 1.79, 2.43, 3.00
-     - 19 of 319
+     - 0 of 319
 
 In all, 12 of 30 intra periods (40.0%) are within 0.08, so the target is not
 met on this plant, and ``accuracy_small`` is listed as a known issue. Every
 period's bits lie within 3.7% of 32 times ``BITS_PER_FRAME``. The QP is
 within 1 of the twin on all 7,680 blocks, and the step and target bounds held
-on every checked record. A held frame end went out at most 32 cycles after
-the guard. With seeds 1 to 5 the same target gave 4 to 8, 1 to 6 and 0 to 2
+on every checked record. No frame end had to be held, and each went out at
+most 4 cycles after the guard. With seeds 1 to 5 the same target gave 4 to 8, 1 to 6 and 0 to 2
 periods within 0.08 at G = 4, 8 and 16, and missed periods of 0.081 to
 0.286.
 
@@ -815,13 +841,13 @@ Not yet checked
   repeated within one frame (``late_feedback``). A later owner of the same
   stream, frame and block after a flush and restart is not tried.
 * History contents are compared only where the model predicts them.
-* Some jobs take longer than the specification's 262 cycles. A job that fits
-  16 entries right behind a job with a short history (``job_time_mixed``, up
-  to 280 cycles) or behind a job that ran no fit (``job_time_nofit``, 272
-  cycles) shows its history reads, its fit and its allocation nearly in
-  series after the short job's allocation. Both tests are listed in
-  ``dv/tests/known_issues``. Every job ready after the one before meets its
-  bound from the ready cycle in every test.
+* The longest run of the fit engine is measured (178 cycles in the fit
+  testbench), not bounded from its state sequence, and the job-time margins
+  rest on it.
+* No test runs a batch of 64 aligned streams at G = 16 whose records all
+  begin an HGOP. There ``mrc_alloc`` sets the pace, and with a commit on
+  every stream a cycle model of the design review puts the mean over 200
+  cycles (Minnow-RC design review, Job pipeline review).
 * NO_RECORD is not reached. A frame end is taken only once the stream's
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed
