@@ -266,12 +266,28 @@ again.
 ``mrc_fit`` queues one job per stream in ``regs_fe_mask``, in ascending stream
 order, behind earlier masks, and one start job per ``regs_fit_start_valid``.
 For a frame job it polls ``mrc_ledger`` (``fit_ledger_query_*``,
-``ledger_fit_slot``) until the frame is closed, then reads the frame's sums,
-writes the history entry and level state of the frame's level and passes the
-job to ``mrc_alloc`` (``fit_alloc_job_valid``, ``fit_alloc_job``,
-``alloc_fit_job_ready``). ``fit_regs_job_busy[s]`` is high from the job's
-queueing until ``mrc_alloc`` finishes it (``alloc_fit_job_done_valid``,
-``alloc_fit_job_done_stream``) or the job is dropped.
+``ledger_fit_slot``) until the frame is closed, then reads the frame's sums
+and writes the history entry and level state of the frame's level.
+``fit_regs_job_busy[s]`` is high from the job's queueing until ``mrc_alloc``
+finishes it or the job is dropped. A job reaches ``mrc_alloc`` in two parts,
+its descriptor and its result, each taken in a cycle with valid and ready
+high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - contents
+   * - ``fit_alloc_job_valid``, ``fit_alloc_job``, ``alloc_fit_job_ready``
+     - the descriptor (``mrc_job_t``: kind, stream, frame, generation,
+       commit and the frame's bits, 0 for a start job), from the descriptor
+       FIFO
+   * - ``fit_alloc_result_valid``, ``fit_alloc_result``,
+       ``alloc_fit_result_ready``
+     - the fit result (``mrc_job_result_t``: stream, frame, ``xoff_valid``
+       and ``xoff``), from the result register
+   * - ``alloc_fit_job_done_valid``, ``alloc_fit_job_done_stream``
+     - from ``mrc_alloc``, the job is finished
 
 We run each job through three stages of ``mrc_fit``, each holding at most
 one job:
@@ -287,30 +303,64 @@ one job:
   front end has finished enters the engine stage one cycle later. If the back
   stage is still occupied, the result is kept in the engine stage and the
   engine waits.
-* The back stage writes the level word in the next fit slot and then hands
-  the job to ``mrc_alloc`` through a one-job output register.
+* The back stage writes the level word in the next ``PHASE_FIT`` cycle and
+  then loads the job's result into the result register.
 
 A job that runs no fit (a start job, or a frame job whose sum word is
 unusable) goes from the front end straight into the back stage, but only
 when the engine stage and the back stage are both empty, so jobs reach
-``mrc_alloc`` in queue order. It writes no level word in the back stage. A
-start job writes the five level words of its stream from the front end.
+``mrc_alloc`` in queue order. It writes no level word, and the back stage
+loads its result at once, with ``xoff_valid`` low. A start job writes the
+five level words of its stream from the front end.
+
+The descriptor is pushed into a four-entry FIFO (``mrc_fifo``) in the cycle
+its job leaves the front end, and ``mrc_alloc`` pops it. A job dropped in the
+front end pushes nothing and loads no result. A descriptor in the FIFO
+belongs to a job whose result ``mrc_alloc`` has not yet taken, and such a job
+is in the engine stage, the back stage or the result register. The FIFO
+therefore holds at most three descriptors and a push never finds it full,
+which the fit checker asserts. The result register holds a result until
+``mrc_alloc`` takes it, and the back stage keeps the next result until the
+register is free.
 
 The buffer halves alternate per fitted job. The front end fills the half
 that the engine stage's job does not use, so the engine never reads a half
 while it is filled, and nothing after engine done reads the buffer. The
 engine clears its result flags once it is idle, which is why a held result
-is kept in registers of the engine stage and not in the engine. The level
-write of the back stage takes the fit slot when the front end also wants it.
+is kept in registers of the engine stage and not in the engine.
+
+The front end reaches the history bank in ``PHASE_FIT`` and in both block
+phases, and every other bank in ``PHASE_FIT`` only. A request is loaded in
+the cycle before its phase. The record, sum and level reads and the start's
+level writes go out in ``PHASE_FIT``, where the back stage's level write has
+priority. A history access displaced by that write goes out in the next
+phase that allows it.
+
+The older entries are read oldest first and back to back, in three phases
+of four. Each read is tagged with its kind (record, sum, level or history)
+and, for a history read, its entry index when it goes out. The tag travels
+with the read through the two-cycle return pipe, so words that arrive in
+consecutive cycles are matched to their reads. The averages start when the
+sum word arrives. Once every older read has gone out and the averages are
+done, the new entry is written in the next allowed phase, at the level's
+next history slot, which is the oldest entry's slot when the ring is full.
+
+The terms pipe and the buffer fill take one entry per cycle. The new entry
+therefore enters the terms pipe, at index n - 1, in the first cycle after
+the averages are done in which no read data arrives. The front end passes
+the job on once all n entries are in the buffer.
 
 With full histories the engine run is the longest step of a job, and the
 engine starts again one cycle after it finishes, so jobs follow each other
-at about the pace of the engine or of ``mrc_alloc``, whichever is slower. A
-fitted job on a full history right behind a job that ran no fit, or only a
-short one, still runs its front end, engine and allocation nearly in series
-after that job leaves the front end. It can then finish more than 262
-cycles after the job before it, past the job time that the interface
-specification allows (section Timeout and guard).
+at about the pace of the engine or of ``mrc_alloc``, whichever is slower.
+For a fitted job right behind a job that ran no fit, or only a short fit,
+only part of its work is in series. Its older history reads go out in three
+cycles of four, and ``mrc_alloc`` can take its descriptor as soon as the job
+leaves the front end, so the budget reads, the apply step, the charge and
+the HGOP split overlap the engine run. Only the level read and the steps
+after it wait for the result. The job-time tests of ``make test-top`` place
+such jobs and check them against the job time of the interface
+specification (section Timeout and guard).
 
 Both divides by the entry count n (1 to 16) in the engine, ``floor(SS / n)``
 and the x of the linear step, use ``mrc_div_count``. It forms
@@ -344,7 +394,33 @@ the restart's start work later writes over what it left in the context.
 from ``mrc_regs`` (``alloc_regs_shadow_*``), writes the stream word, records 0
 and 1, sets up the stream in ``mrc_ledger`` (``alloc_ledger_cfg_*``) and
 reports ``alloc_regs_start_done_*``. A frame job of frame f writes record
-f + 2 and reports ``alloc_regs_job_done_*``.
+f + 2 and reports ``alloc_regs_job_done_*``. ``mrc_alloc`` holds one job and
+takes the next descriptor only when it is idle. A frame job then runs these
+steps:
+
+1. It reads word 2, the stream word and words 0, 3 and 1, reads the shadow
+   word if the job carries a commit, and applies the stored groups (section
+   Commit).
+2. Once the apply step is done and word 1's data is in, the budget and QP
+   units start. The budget unit runs the charge, the clamp, the refill and
+   the HGOP split and then waits at its level select for the sensitivity.
+   The QP unit waits for the level word. The stream word is written here if
+   a group was applied.
+3. At the level read the job takes its result, and the level word read goes
+   out in the next alloc-phase slot after the take.
+4. It clears the frame sum word, waits for the target and the QP, writes the
+   record and the budget words, updates the ledger if the rate group was
+   applied and reports the job done.
+
+The result is taken only at the level read, and once per job. The back
+stage loads the result only after its level write, so the level words are
+final when the level read goes out. While a job waits for its result,
+``mrc_alloc`` issues no request, so a debug read gets each alloc-phase slot
+until the result is in. A start job reads the shadow word
+and writes the stream word, and then runs for each of records 0 and 1 its
+level read, with the budget and QP start in the same slot, the sum clear,
+the wait and the record write. It takes its one result at record 0's level
+read, and record 1 goes on without one.
 
 The model offset ``xoff`` is part of the budget state, so ``mrc_alloc``
 keeps it in budget word 0 and stays the only writer of that word. It is
@@ -375,10 +451,13 @@ pipeline of seven cycles beside the predictors:
      - the clamp to 4 * 4096 either side
 
 The two lookups use the LOG2 table of the fit, which is idle once
-``log2_xi1`` is formed. The job then carries ``xoff_valid`` and ``xoff`` to
-``mrc_alloc``, which puts a valid offset into word 0 as it reads the word, so
-the job's records and its write-back of word 0 both see it. ``mrc_alloc_qp``
-adds the offset to the level's ``log2_xi1`` and clamps it in the two cycles
+``log2_xi1`` is formed. The job's result then carries ``xoff_valid`` and
+``xoff`` to ``mrc_alloc``. When it takes the result, ``mrc_alloc`` puts a
+valid offset into its register of word 0 (``budget_lo_q.xoff``), whose read
+data is in by then. The budget unit took its copy of word 0 when it started,
+before the result, so the write-back of word 0 is the budget unit's word with
+its ``xoff`` field from that register. ``mrc_alloc_qp`` adds the offset from
+the register to the level's ``log2_xi1`` and clamps it in the two cycles
 after the level word arrives, while the square roots of the sensitivity run.
 The sum feeds the frame QP and the record, and the sensitivity keeps the
 level's own value.
@@ -456,6 +535,23 @@ sensitivity and the bounds M - e and M + e one cycle later, and clamps the
 target in one more state before the spend. A record with no budget left
 (Tr = 0) spends one extra cycle to wait for the bounds.
 
+The ratio divide of the sensitivity share divides a 76-bit dividend by a
+32-bit divisor. The target saturates at ``TARGET_MAX`` (2^31 - 1), so the
+divider forms only 32 quotient bits, in 16 radix-4 steps, and starts with
+the dividend's bits above them as its partial remainder. This holds only
+while those bits are below the divisor. In the divider's start cycle the
+budget unit registers whether they reach the divisor, which means a
+quotient of 2^32 or more, and the target is then ``TARGET_MAX``. The divider
+runs on such a dividend as well, and its quotient is ignored. The test is
+kept in a register to stay off the divider's start path. Any other quotient
+is exact, and one above ``TARGET_MAX`` is clamped to it.
+
+``mrc_div_iter`` takes the quotient width as the parameter ``QUOTIENT_W``,
+which must be even and at most ``DIVIDEND_W`` and defaults to ``DIVIDEND_W``,
+the full quotient from a zero partial remainder. With a shorter quotient the
+caller must keep the dividend's bits above it below the divisor. Only the
+ratio divide sets it.
+
 ``mrc_alloc_qp`` applies the step limit and then the stream's limits in one
 more stage. The QP rules before it already clamp to the stream's limits,
 which gives the same QP. A clamp to the limits, then to the step, then to
@@ -464,7 +560,8 @@ whatever the two intervals. Only a QP from the model inversion writes its
 slot's ``qprev``, as ``qp_model`` tells ``mrc_alloc``.
 
 The job times, from the reports of the fit testbench (``make test-bench-fit``)
-and of the checkers in ``make test-top``:
+and of the checkers and tests in ``make test-top``, at the seeds of their
+test lists:
 
 .. list-table::
    :header-rows: 1
@@ -477,13 +574,14 @@ and of the checkers in ``make test-top``:
      - ``fit`` of ``make test-bench-fit``, seeds 1 and 2
    * - fit engine run, mean and longest
      - 121 and 156
-     - ``long_fit``
-   * - ``mrc_alloc`` frame job, mean and longest
+     - ``long_fit``, seed 57
+   * - ``mrc_alloc`` frame job from its descriptor to its done, less its
+       wait for the result, mean and longest
      - 129 and 164
-     - ``full_load``
+     - ``full_load``, seed 12
    * - last job of the frame end finished after it
-     - 18,774
-     - ``refit_bound``
+     - 18,754
+     - ``refit_bound``, seed 13
 
 Word 3 costs every ``mrc_alloc`` job one read and one write slot (8
 cycles), and the target bound and the step limit one cycle each.
@@ -491,9 +589,32 @@ cycles), and the target bound and the step limit one cycle each.
 Context memory
 --------------
 
-``ctx_phase`` counts 0 to 3 from reset. Each client drives its request in its
-own phase, and the read data comes ``CTX_READ_LATENCY`` cycles later. No two
-clients ever share a bank in one cycle.
+``ctx_phase`` counts 0 to 3 from reset. Each client drives its request in
+one of its own phases, and the read data comes ``CTX_READ_LATENCY`` (2)
+cycles later. A request outside the client's phases is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - clients
+   * - ``PHASE_BLK_READ`` (0)
+     - ``mrc_blk`` reads a frame parameter and frame sum word, ``mrc_fit``
+       reaches the history bank
+   * - ``PHASE_BLK_WRITE`` (1)
+     - ``mrc_blk`` writes a frame sum word, ``mrc_fit`` reaches the history
+       bank
+   * - ``PHASE_ALLOC`` (2)
+     - ``mrc_alloc``, or a read of the debug window when ``mrc_alloc`` drives
+       no request
+   * - ``PHASE_FIT`` (3)
+     - ``mrc_fit``, any bank
+
+``mrc_blk`` uses only the frame parameter and frame sum banks in its phases,
+and ``mrc_fit`` only the history bank there, so no two clients share a bank
+in one cycle. ``mrc_alloc``, ``mrc_fit`` and the debug window share one
+request path. The bank and client of each of its reads are registered with
+the request, and they select the read data and the client that takes it.
 
 .. list-table::
    :header-rows: 1
