@@ -3,9 +3,10 @@ module mrc_fit_m35_agree
 (
     input logic                      clk,
     input logic                      rst_n,
+    input logic                      hist_next,
     input logic                      slot_next,
     input logic                      back_write,
-    input logic                      write_hist,
+    input logic                      history_write,
     input logic                      init_levels,
     input logic         [WORD_W-1:0] back_word,
     input logic         [WORD_W-1:0] hist_word,
@@ -28,14 +29,15 @@ module mrc_fit_m35_agree
   end
 
   // ROW TEXT
-  // The write data of the request register with the new default, loaded
-  // where the design loads it.
+  // The write data of the request register with the new default. It loads in
+  // the three phases before a history access, and only the level write of the
+  // back stage is tied to the fit phase.
   always_ff @(posedge clk) begin
-    if (slot_next) begin
+    if (hist_next) begin
       mutant_wdata_q <= '1;
-      if (back_write) begin
+      if (slot_next && back_write) begin
         mutant_wdata_q <= back_word;
-      end else if (write_hist) begin
+      end else if (history_write) begin
         mutant_wdata_q <= hist_word;
       end else if (init_levels) begin
         mutant_wdata_q <= level_word;
@@ -55,9 +57,10 @@ endmodule
 bind mrc_fit mrc_fit_m35_agree u_m35_agree (
     .clk          (clk),
     .rst_n        (rst_n),
+    .hist_next    (hist_next),
     .slot_next    (slot_next),
     .back_write   (back_write),
-    .write_hist   (state_q == FIT_WRITE_HIST),
+    .history_write(state_q == FIT_HISTORY && hist_reads_done),
     .init_levels  (state_q == FIT_INIT_LEVELS),
     .back_word    (WORD_W'(back_word_q)),
     .hist_word    (WORD_W'(hist_entry)),
