@@ -853,8 +853,9 @@ runs from its own ready cycle.
      - the shorter share divide takes 22 cycles off each such job, and the
        interface takes the mean over jobs that are ready no later than the
        job before them while every history holds 16 entries
-     - ``job_time_full`` (means 179.3 and 178.9). The aligned batch at HGOP
-       16 is not run, and the known issues list it
+     - ``job_time_full`` (means 179.3 and 178.9) and ``job_time_split``
+       (208 cycles behind a job with no fit). The aligned batch at HGOP 16
+       is not run, and the known issues list it as a miss of the mean
    * - the commit's cost was not given, and a job with a commit, a
        five-level split and a ratio target that runs no fit takes its whole
        allocation after the job before it

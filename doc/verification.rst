@@ -845,9 +845,9 @@ Not yet checked
   testbench), not bounded from its state sequence, and the job-time margins
   rest on it.
 * No test runs a batch of 64 aligned streams at G = 16 whose records all
-  begin an HGOP. There ``mrc_alloc`` sets the pace, and with a commit on
-  every stream a cycle model of the design review puts the mean over 200
-  cycles (Minnow-RC design review, Job pipeline review).
+  begin an HGOP. There ``mrc_alloc``'s five-level split sets the pace, about
+  208 cycles a job behind a job with no fit in ``job_time_split``, so the
+  batch's mean would pass 200 cycles.
 * NO_RECORD is not reached. A frame end is taken only once the stream's
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed
