@@ -701,16 +701,12 @@ written. The divider's RTL was written while the review ran.
        first job's latency of up to 458 cycles the guard rule no longer
        follows from 64 job times of 262
      - medium
-     - the interface (Timeout and guard) states a bound of 480 cycles on the
-       first job of a run and a run bound of 480 + (k - 1) * 262, and the
-       guard rule as ``FB_TIMEOUT`` + 16,986 <= ``GUARD_CYCLES``. The
-       per-job 262 stays the specified figure and its misses are known
-       issues
-     - every job-time test holds each job to the first-job and run bounds
-       (``full_load``, ``refit_bound``, ``timeout_queue``,
-       ``job_time_mixed``, ``job_time_full``, ``job_time_nofit``). The
-       per-job misses are ``job_time_mixed`` (280) and ``job_time_nofit``
-       (272), both known issues
+     - the interface (Timeout and guard) states a bound of 480 cycles from
+       ready on the first job of a run, and the guard rule as
+       ``FB_TIMEOUT`` + 16,986 <= ``GUARD_CYCLES``. The per-job 262 stays
+       the specified figure, and the job pipeline review below meets it
+     - every job-time test holds each job to these bounds (``full_load``,
+       ``refit_bound``, ``timeout_queue`` and every ``job_time_`` test)
    * - the plan's engine breakdown and expected figures did not add up (two
        linear steps and a sigma step, not three linear steps)
      - low
