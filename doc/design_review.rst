@@ -764,7 +764,8 @@ and no RTL of it was written.
      - plan withdrawn. Meeting 262 there needs the budget steps that do not
        read the level word moved ahead of the fit's result, or more context
        bandwidth for the fit's history reads
-     - ``job_time_mixed`` and ``job_time_nofit`` (known issues)
+     - ``job_time_mixed`` and ``job_time_nofit``, which pass since the
+       changes of the job pipeline review
    * - a job with no fit in the back stage and a fitted job in the engine
        stage could both be offered, and ``mrc_alloc`` could take the second
        job's descriptor with the first job's result
