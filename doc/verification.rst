@@ -699,8 +699,9 @@ periods within 0.08 at G = 4, 8 and 16, and missed periods of 0.081 to
 Unit testbenches
 ----------------
 
-The block QP pipeline, its square root, its divider and the model fit have
-testbenches of their own, run by ``make test-bench`` and described in
+The block QP pipeline, its square root, its divider, the iterative divider
+with a short quotient and the model fit have testbenches of their own, run
+by ``make test-bench`` and described in
 ``dv/unit/README.rst`` together with the fit's parameter recovery tests.
 ``recovery_loop`` is a known issue there (``dv/unit/fit/known_issues``):
 successive fits from a stale sigma do not converge to the plant's model.
