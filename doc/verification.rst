@@ -1026,10 +1026,10 @@ Results
 
 The figures below are from ``make coverage`` on the RTL with the fit rounded
 to nearest (``build/coverage/report/report.txt``), in the run of ``.ci/run``
-that passed on this tree. All 53 tests of the
-list reached their end, the 50 outside the known issues passed, the three
-known issues (``accuracy``, ``no_record`` and ``isolation_collide``) failed
-as listed, and every cover point was hit apart from the two excluded bins.
+that passed on this tree. All 63 tests of the list reached their end, the 59
+outside the known issues passed, the four known issues (``accuracy``,
+``accuracy_small``, ``no_record`` and ``isolation_collide``) failed as
+listed, and every cover point was hit apart from the two excluded bins.
 
 .. list-table::
    :header-rows: 1
@@ -1038,13 +1038,13 @@ as listed, and every cover point was hit apart from the two excluded bins.
      - line
      - branch
    * - ``mrc_regs``
-     - 99.4% (170/171)
-     - 100.0% (117/117)
+     - 99.4% (172/173)
+     - 99.2% (118/119)
    * - ``mrc_arb``
-     - 98.6% (70/71)
-     - 100.0% (104/104)
+     - 97.7% (43/44)
+     - 100.0% (56/56)
    * - ``mrc_blk``
-     - 99.7% (321/322)
+     - 100.0% (322/322)
      - 98.6% (146/148)
    * - ``mrc_ledger``
      - 100.0% (77/77)
@@ -1053,24 +1053,24 @@ as listed, and every cover point was hit apart from the two excluded bins.
      - 100.0% (33/33)
      - 100.0% (24/24)
    * - ``mrc_fit``
-     - 95.0% (321/338)
-     - 96.7% (520/538)
+     - 94.3% (332/352)
+     - 96.6% (541/560)
    * - ``mrc_alloc``
-     - 97.0% (256/264)
-     - 97.4% (294/302)
+     - 97.1% (265/273)
+     - 97.4% (304/312)
    * - shared
-     - 99.9% (672/673)
-     - 100.0% (82/82)
+     - 100.0% (699/699)
+     - 100.0% (142/142)
    * - top
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - total
-     - 98.5% (1921/1950)
-     - 97.9% (1407/1437)
+     - 98.5% (1944/1974)
+     - 97.8% (1451/1483)
 
 Both totals meet the target.
 
-These 59 points were left unhit:
+These 62 points were left unhit:
 
 * Saturating arms of the fit (``mrc_fit_engine``, ``mrc_fit_log``,
   ``mrc_fit_predict``, ``mrc_fit_sigma_pass``, 32 points): the xi2 bound, a
@@ -1080,30 +1080,31 @@ These 59 points were left unhit:
   fits stay far from these limits.
 * A frame whose bits are negative as a signed 32-bit value
   (``mrc_fit_average`` line 36), which takes more than 2^31 bits in one frame.
-* Entry 124 of ``mrc_exp2_rom``, which a frame job looks up for a weighted
-  target from the low byte of a sensitivity difference, and entry 254 of
-  ``mrc_inv1p0_rom``.
+* The count divider of the fit engine (``mrc_div_count``): its reciprocal
+  table function (lines 32 and 37), which runs only at elaboration, and the
+  quotient of a zero count (line 102), which the engine never asks for.
 * The clamps of the allocation: the sensitivity difference
-  (``mrc_alloc_budget`` lines 302 and 304) and the scaled sensitivity
+  (``mrc_alloc_budget`` lines 308 and 310) and the scaled sensitivity
   (``mrc_alloc_qp`` lines 244 and 246), which need a log2 sensitivity or a
   change of it beyond 8, and the slope taken from ``log2_xi1`` and the model
   offset (``mrc_alloc_qp`` lines 216 and 217). A record of a level with no
-  frame left in its HGOP (``mrc_alloc_budget`` line 592) is not reached
+  frame left in its HGOP (``mrc_alloc_budget`` line 602) is not reached
   either.
-* The shadow handshake of the allocator (``mrc_alloc`` lines 176 to 183).
-  ``ctrl_meetings`` queues shadow accesses of another stream behind a start,
-  and still the allocator's read was never held off nor answered in its
-  request cycle.
+* The shadow handshake between the allocator and the registers
+  (``mrc_alloc`` lines 188 to 195, and the wait of an APB shadow access in
+  ``mrc_regs`` line 530). ``ctrl_meetings`` queues shadow accesses of
+  another stream behind a start, and still the allocator's read was never
+  held off nor answered in its request cycle.
 * Two arms of the folded QP bounds in ``mrc_blk_ratio`` (lines 254 and 255),
   which ``bounds`` aimed at with ``qp_min`` equal to ``qp_max`` and steps of
   15 without reaching them.
 * The out-of-range arms of the stream index checks in ``mrc_arb`` (line 184)
   and ``mrc_ledger`` (lines 436 and 456). Like the excluded ones, a 64-stream
   build cannot reach them, and they are not yet in the exclusions.
-* The ``default`` arms of five state cases (``mrc_alloc``,
-  ``mrc_alloc_budget``, ``mrc_alloc_split``, ``mrc_fit`` twice) and of the
-  register select in ``mrc_regs``, and the start or rate arm of one
-  transition in ``mrc_alloc`` (line 255). Whether these can be reached
+* The ``default`` arms of six state cases (``mrc_alloc``,
+  ``mrc_alloc_budget``, ``mrc_alloc_split`` and ``mrc_fit`` three times) and
+  of the register select in ``mrc_regs``, and the start or rate arm of one
+  transition in ``mrc_alloc`` (line 267). Whether these can be reached
   depends on encodings inside the units, which we have not read, so they are
   neither tested nor excluded.
 
