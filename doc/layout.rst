@@ -197,8 +197,7 @@ Results
 -------
 
 Each row is the unit's ``make pnr-UNIT`` on the RTL of this tree, printed by
-``make pnr-check``, which passed for every unit. The units whose RTL has not
-changed since the whole ``make -j4 pnr NUM_CORES=2`` keep that run's rows.
+``make pnr-check``, which passed for every unit.
 Slack is the worst of the routed layout in ps. Cells are counted after
 synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
 
