@@ -144,7 +144,6 @@ task automatic run_job_late_frames(input bit rehearse, output job_gaps_t total,
   logic [NUM_STREAMS-1:0] mask;
   block_item items[$];
   longint fe_cycles[NUM_STREAMS];
-  longint complete;
   longint fe_at;
   longint fe_cycle;
   longint release_cycle;
@@ -181,20 +180,9 @@ task automatic run_job_late_frames(input bit rehearse, output job_gaps_t total,
       end
     end
     wait_quiet();
-    complete = 0;
-    foreach (items[k]) begin
-      if (items[k].stream == held_stream && items[k].block == JOB_LATE_BLOCKS - 1) continue;
-      if (items[k].fb_accept_cycle < 0) begin
-        note_mismatch($sformatf("stream %0d frame %0d block %0d: no feedback before the frame end",
-                                items[k].stream, f, items[k].block));
-      end else if (items[k].fb_accept_cycle > complete) begin
-        complete = items[k].fb_accept_cycle;
-      end
-    end
 
     // frame end and the held feedback
-    fe_at = complete + 60;
-    if (f > 0 && fe_at < fe_last_cycle + guard_cycles) fe_at = fe_last_cycle + guard_cycles;
+    fe_at = frame_end_after(items, f == 0, held_stream, JOB_LATE_BLOCKS - 1);
     send_frame_end(mask, fe_at);
     fe_cycle = fe_last_cycle;
     foreach (streams[k]) fe_cycles[streams[k]] = fe_cycle;

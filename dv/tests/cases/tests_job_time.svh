@@ -6,6 +6,29 @@
 localparam int JOB_LEAD = 300;
 localparam int JOB_READ_AHEAD = 700;
 
+// Frame end 60 cycles after the last feedback of a frame's items, and no earlier than the guard
+// after the previous frame end unless it is the first. An item without feedback is a mismatch,
+// except the one block a caller holds back (held_stream, held_block).
+function automatic longint frame_end_after(block_item items[$], bit first, int held_stream = -1,
+                                           int held_block = -1);
+  longint complete;
+  longint fe_at;
+
+  complete = 0;
+  foreach (items[k]) begin
+    if (items[k].stream == held_stream && items[k].block == held_block) continue;
+    if (items[k].fb_accept_cycle < 0) begin
+      note_mismatch($sformatf("stream %0d frame %0d block %0d: no feedback before the frame end",
+                              items[k].stream, items[k].frame, items[k].block));
+    end else if (items[k].fb_accept_cycle > complete) begin
+      complete = items[k].fb_accept_cycle;
+    end
+  end
+  fe_at = complete + 60;
+  if (!first && fe_at < fe_last_cycle + guard_cycles) fe_at = fe_last_cycle + guard_cycles;
+  return fe_at;
+endfunction
+
 // Reads JOB_FRAME and JOB_TIME of each stream after its frame end, and gives the jobs in the
 // order they ran with their frames and their ready and finish cycles. The streams are given in
 // run order, each with the frame its job must show.
@@ -66,7 +89,6 @@ task automatic run_job_frames(input int streams[$], input int blocks, input int 
                               output job_gaps_t full);
   logic [NUM_STREAMS-1:0] mask;
   block_item items[$];
-  longint complete;
   longint fe_at;
   longint fe_cycle;
   longint fe_cycles[NUM_STREAMS];
@@ -93,19 +115,9 @@ task automatic run_job_frames(input int streams[$], input int blocks, input int 
       end
     end
     wait_quiet();
-    complete = 0;
-    foreach (items[k]) begin
-      if (items[k].fb_accept_cycle < 0) begin
-        note_mismatch($sformatf("stream %0d frame %0d block %0d: no feedback before the frame end",
-                                items[k].stream, f, items[k].block));
-      end else if (items[k].fb_accept_cycle > complete) begin
-        complete = items[k].fb_accept_cycle;
-      end
-    end
 
     // frame end
-    fe_at = complete + 60;
-    if (f > 0 && fe_at < fe_last_cycle + guard_cycles) fe_at = fe_last_cycle + guard_cycles;
+    fe_at = frame_end_after(items, f == 0);
     send_frame_end(mask, fe_at);
     fe_cycle = fe_last_cycle;
 
@@ -240,7 +252,6 @@ task automatic test_job_time_nofit();
   logic [NUM_STREAMS-1:0] behind;
   block_item items[$];
   longint fe_cycle[NUM_STREAMS];
-  longint complete;
   longint fe_at;
   longint first_fe;
   longint starting;
@@ -291,17 +302,7 @@ task automatic test_job_time_nofit();
       end
     end
     wait_quiet();
-    complete = 0;
-    foreach (items[k]) begin
-      if (items[k].fb_accept_cycle < 0) begin
-        note_mismatch($sformatf("stream %0d frame %0d block %0d: no feedback before the frame end",
-                                items[k].stream, f, items[k].block));
-      end else if (items[k].fb_accept_cycle > complete) begin
-        complete = items[k].fb_accept_cycle;
-      end
-    end
-    fe_at = complete + 60;
-    if (f > 0 && fe_at < fe_last_cycle + guard_cycles) fe_at = fe_last_cycle + guard_cycles;
+    fe_at = frame_end_after(items, f == 0);
 
     // frame ends
     mask = '0;
@@ -561,7 +562,6 @@ task automatic run_plan_frames(input int streams[$], input int frame_ends, outpu
   logic [NUM_STREAMS-1:0] lead;
   logic [NUM_STREAMS-1:0] silent;
   block_item items[$];
-  longint complete;
   longint fe_at;
   longint fe_cycles[NUM_STREAMS];
   longint previous;
@@ -621,19 +621,9 @@ task automatic run_plan_frames(input int streams[$], input int frame_ends, outpu
       end
     end
     wait_quiet();
-    complete = 0;
-    foreach (items[k]) begin
-      if (items[k].fb_accept_cycle < 0) begin
-        note_mismatch($sformatf("stream %0d frame %0d block %0d: no feedback before the frame end",
-                                items[k].stream, items[k].frame, items[k].block));
-      end else if (items[k].fb_accept_cycle > complete) begin
-        complete = items[k].fb_accept_cycle;
-      end
-    end
 
     // frame end
-    fe_at = complete + 60;
-    if (e > 0 && fe_at < fe_last_cycle + guard_cycles) fe_at = fe_last_cycle + guard_cycles;
+    fe_at = frame_end_after(items, e == 0);
     send_frame_end(lead != '0 ? lead : mask, fe_at);
     foreach (active[k]) fe_cycles[active[k]] = fe_last_cycle;
     if (lead != '0 && (mask & ~lead) != '0) begin
