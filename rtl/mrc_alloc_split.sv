@@ -48,8 +48,7 @@ module mrc_alloc_split
   logic [WEIGHT_SUM_W-1:0] split_divisor;
   logic split_launch;
   logic split_busy;
-  logic [SHARE_DIV_W-1:0] split_quotient;
-  logic [SHARE_DIV_W-BUDGET_W-1:0] split_quotient_high;  // H and every share are below 2^45
+  logic [BUDGET_W-1:0] split_quotient;
   logic [BUDGET_W-1:0] period_magnitude_q;
   logic period_negative_q;
   logic [WEIGHT_SUM_W-1:0] hgops_left_q;  // hgops - h
@@ -104,9 +103,13 @@ module mrc_alloc_split
                                                          SHARE_DIV_W'(period_magnitude_q);
   assign split_divisor = (share_state_q == SHARE_SUM) ? share_tail : hgops_left_q;
 
+  // Only the quotient bits a budget can hold are formed. H is at most |P|, and
+  // a share at most X because the tail holds W[l], so the dividend's bits
+  // above the quotient stay below the divisor, as the short divide needs.
   mrc_div_iter #(
       .DIVIDEND_W(SHARE_DIV_W),
-      .DIVISOR_W (WEIGHT_SUM_W)
+      .DIVISOR_W (WEIGHT_SUM_W),
+      .QUOTIENT_W(BUDGET_W)
   ) u_split_div (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -117,16 +120,11 @@ module mrc_alloc_split
       .quotient      (split_quotient)
   );
 
-  assign split_quotient_high = split_quotient[SHARE_DIV_W-1:BUDGET_W];
-
-  logic unused_bits;
-  assign unused_bits = ^split_quotient_high;
-
   // SHARES
   // Level L takes what the lower levels leave, without a divide.
   assign share_write = (share_state_q == SHARE_MUL && share_level_q == top_level) ||
                        (share_state_q == SHARE_DIVIDE && !split_busy);
-  assign share_magnitude = (share_state_q == SHARE_MUL) ? rest_q : BUDGET_W'(split_quotient);
+  assign share_magnitude = (share_state_q == SHARE_MUL) ? rest_q : split_quotient;
   assign share_value = period_negative_q ? -share_magnitude : share_magnitude;
   assign share_negative = period_negative_q;
 
@@ -164,12 +162,12 @@ module mrc_alloc_split
 
   always_ff @(posedge clk) begin
     if (split_wait && !split_busy) begin
-      rest_q        <= BUDGET_W'(split_quotient);
+      rest_q        <= split_quotient;
       share_level_q <= '0;
     end else if (share_write) begin
       // The top level takes all that is left, so the rest is cleared instead of subtracted. That
       // keeps the state decode off the carry chain.
-      rest_q        <= (share_state_q == SHARE_MUL) ? '0 : rest_q - BUDGET_W'(split_quotient);
+      rest_q        <= (share_state_q == SHARE_MUL) ? '0 : rest_q - split_quotient;
       share_level_q <= share_level_q + 1'b1;
     end
   end

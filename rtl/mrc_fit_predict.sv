@@ -108,7 +108,8 @@ module mrc_fit_predict
   logic [GAIN_W-1:0] gain_low_q;
   logic [GAIN_W-1:0] gain_high_q;
   logic [GAIN_W-1:0] gain_q;
-  logic [K_W-1:0] correction_q;
+  logic [VALUE_W-1:0] addend_q;  // K, or its one's complement where the gap flips it
+  logic carry_q;
   logic signed [VALUE_W-1:0] value_q;
   logic divide_start;
   logic divide_busy;
@@ -334,18 +335,21 @@ module mrc_fit_predict
     end
   end
 
+  // The sign of K is applied as it is registered, as a one's complement and a carry in, so the
+  // flip select with its fan-out stays off the carry chain of the final add.
   always_ff @(posedge clk) begin
     if (state_q == PRED_TEST) begin
-      correction_q <= '0;
+      addend_q <= '0;
+      carry_q  <= 1'b0;
     end else if (state_q == PRED_SCALE) begin
-      correction_q <= scale_bounded(gain_q, gain_shift_q);
+      addend_q <= {VALUE_W{flip_q}} ^ VALUE_W'(scale_bounded(gain_q, gain_shift_q));
+      carry_q  <= flip_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (state_q == PRED_ADD) begin
-      value_q <= flip_q ? $signed(VALUE_W'(sum_y_q)) - $signed({1'b0, correction_q}) :
-          $signed(VALUE_W'(sum_y_q)) + $signed({1'b0, correction_q});
+      value_q <= $signed(VALUE_W'(sum_y_q) + addend_q + VALUE_W'(carry_q));
     end
   end
 

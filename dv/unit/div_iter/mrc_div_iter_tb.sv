@@ -155,6 +155,13 @@ module mrc_div_iter_tb;
   localparam int unsigned EXP_MIN = 32768;
   localparam int unsigned EXP_MAX = 65535;
   localparam int unsigned LEFT_MAX = 15;
+  localparam int unsigned SPLIT_DIVIDEND_W = 58;
+  localparam int unsigned SPLIT_DIVISOR_W = 12;
+  localparam int unsigned SPLIT_QUOTIENT_W = 46;
+  localparam int unsigned SPLIT_COUNT = 60000;
+  localparam int unsigned HGOPS_MAX = 63;
+  localparam int unsigned LEVEL_WEIGHT_MAX = 255 * 8;
+  localparam int unsigned WEIGHT_SUM_MAX = 255 * 16;
 
   typedef logic [RATIO_DIVIDEND_W-1:0] dividend_t;
   typedef logic [RATIO_DIVISOR_W-1:0] divisor_t;
@@ -169,15 +176,25 @@ module mrc_div_iter_tb;
     forever #(CLOCK_PERIOD / 2) clk = ~clk;
   end
 
-  // The budget's ratio divide, and two narrow pairs that are run over every
-  // input: one whose bits above the quotient outnumber the divisor's, as in
-  // the budget, and one where they are fewer.
+  // The budget's ratio divide, the HGOP split's divide, and two narrow pairs
+  // that are run over every input: one whose bits above the quotient
+  // outnumber the divisor's, as in the budget, and one where they are fewer.
   mrc_div_iter_pair #(
       .DIVIDEND_W(RATIO_DIVIDEND_W),
       .DIVISOR_W (RATIO_DIVISOR_W),
       .QUOTIENT_W(RATIO_QUOTIENT_W),
       .LABEL     ("ratio 76 by 32, 32 quotient bits")
   ) u_ratio (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  mrc_div_iter_pair #(
+      .DIVIDEND_W(SPLIT_DIVIDEND_W),
+      .DIVISOR_W (SPLIT_DIVISOR_W),
+      .QUOTIENT_W(SPLIT_QUOTIENT_W),
+      .LABEL     ("split 58 by 12, 46 quotient bits")
+  ) u_split (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -284,6 +301,55 @@ module mrc_div_iter_tb;
     end
   endtask
 
+  // SPLIT TEST
+  // Operands as the HGOP split forms them: |P| (at most 2^45) over the HGOPs
+  // left, and the rest X times a level's weight over the weight tail, which
+  // holds that weight. None of them may reach the saturation test. Then
+  // random operands of random lengths.
+  task automatic split_share(input logic [45:0] rest, input int unsigned weight,
+                             input int unsigned tail);
+    u_split.divide(58'(rest) * 58'(weight), 12'(tail));
+  endtask
+
+  task automatic run_split();
+    logic [45:0] rest;
+    int unsigned weight;
+    int unsigned split_saturated;
+
+    for (int unsigned hgops_left = 1; hgops_left <= HGOPS_MAX; hgops_left++) begin
+      u_split.divide(58'(1) << 45, 12'(hgops_left));
+      u_split.divide((58'(1) << 45) - 1, 12'(hgops_left));
+      u_split.divide('0, 12'(hgops_left));
+    end
+    split_share(46'(1) << 45, LEVEL_WEIGHT_MAX, LEVEL_WEIGHT_MAX);
+    split_share(46'(1) << 45, 1, 1);
+    split_share((46'(1) << 45) - 1, LEVEL_WEIGHT_MAX, WEIGHT_SUM_MAX);
+    split_share((46'(1) << 45) - 1, LEVEL_WEIGHT_MAX, LEVEL_WEIGHT_MAX + 1);
+
+    for (int unsigned index = 0; index < SPLIT_COUNT; index++) begin
+      rest = 46'(random_dividend($urandom_range(45, 1)));
+      if (index % 2 == 0) begin
+        u_split.divide(58'(rest), 12'($urandom_range(HGOPS_MAX, 1)));
+      end else begin
+        weight = $urandom_range(LEVEL_WEIGHT_MAX, 1);
+        split_share(rest, weight, $urandom_range(WEIGHT_SUM_MAX, weight));
+      end
+    end
+    split_saturated = u_split.saturated;
+
+    for (int unsigned index = 0; index < RANDOM_COUNT; index++) begin
+      u_split.divide(58'(random_dividend($urandom_range(SPLIT_DIVIDEND_W, 0))),
+                     12'(random_divisor($urandom_range(SPLIT_DIVISOR_W, 0))));
+    end
+
+    u_split.report();
+    errors += u_split.errors;
+    if (split_saturated != 0) begin
+      errors++;
+      $error("split: %0d split operands give a quotient of 2^46 or more", split_saturated);
+    end
+  endtask
+
   // EXHAUSTIVE TEST
   task automatic run_exhaustive();
     for (int unsigned dividend = 0; dividend < 2 ** 14; dividend++) begin
@@ -318,6 +384,7 @@ module mrc_div_iter_tb;
 
     case (test_name)
       "ratio": run_ratio();
+      "split": run_split();
       "exhaustive": run_exhaustive();
       default: begin
         $error("unknown test '%s'", test_name);
