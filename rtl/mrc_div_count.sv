@@ -18,11 +18,15 @@ module mrc_div_count #(
   localparam int unsigned SHIFT = DIVIDEND_W + DIVISOR_W;
   localparam int unsigned RECIP_W = SHIFT + 1;  // 2^SHIFT for a count of 1
   localparam int unsigned COUNTS = 2 ** DIVISOR_W;
-  localparam int unsigned X_LOW_W = DIVIDEND_W / 2;
-  localparam int unsigned X_HIGH_W = DIVIDEND_W - X_LOW_W;
-  localparam int unsigned R_LOW_W = RECIP_W / 2;
-  localparam int unsigned R_HIGH_W = RECIP_W - R_LOW_W;
   localparam int unsigned PRODUCT_W = DIVIDEND_W + RECIP_W;
+
+  // The product is taken in six parts. Each is short enough for one cycle, and
+  // a reciprocal bit still drives one AND per dividend bit.
+  localparam int unsigned X_PARTS = 2;
+  localparam int unsigned R_PARTS = 3;
+  localparam int unsigned X_PART_W = (DIVIDEND_W + X_PARTS - 1) / X_PARTS;
+  localparam int unsigned R_PART_W = (RECIP_W + R_PARTS - 1) / R_PARTS;
+  localparam int unsigned PART_W = X_PART_W + R_PART_W;
 
   typedef logic [COUNTS-1:0][RECIP_W-1:0] recip_table_t;
 
@@ -44,16 +48,12 @@ module mrc_div_count #(
 
   logic [2:1] stage_valid_q;
 
-  // Operands
-  logic [DIVIDEND_W-1:0] dividend_q;
-  logic [RECIP_W-1:0] recip_q;
+  // Operands, padded to whole parts
+  logic [X_PARTS*X_PART_W-1:0] dividend_q;
+  logic [R_PARTS*R_PART_W-1:0] recip_q;
   logic zero_q;
 
-  // Partial products
-  logic [X_HIGH_W+R_HIGH_W-1:0] product_hh_q;
-  logic [X_HIGH_W+R_LOW_W-1:0] product_hl_q;
-  logic [X_LOW_W+R_HIGH_W-1:0] product_lh_q;
-  logic [X_LOW_W+R_LOW_W-1:0] product_ll_q;
+  logic [X_PARTS-1:0][R_PARTS-1:0][PART_W-1:0] part_q;
   logic zero_product_q;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -74,8 +74,8 @@ module mrc_div_count #(
   // OPERANDS
   always_ff @(posedge clk) begin
     if (start_valid) begin
-      dividend_q <= start_dividend;
-      recip_q    <= RECIP[start_divisor];
+      dividend_q <= (X_PARTS * X_PART_W)'(start_dividend);
+      recip_q    <= (R_PARTS * R_PART_W)'(RECIP[start_divisor]);
       zero_q     <= (start_divisor == '0);
     end
   end
@@ -83,19 +83,25 @@ module mrc_div_count #(
   // PARTIAL PRODUCTS
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
-      product_hh_q   <= dividend_q[DIVIDEND_W-1:X_LOW_W] * recip_q[RECIP_W-1:R_LOW_W];
-      product_hl_q   <= dividend_q[DIVIDEND_W-1:X_LOW_W] * recip_q[R_LOW_W-1:0];
-      product_lh_q   <= dividend_q[X_LOW_W-1:0] * recip_q[RECIP_W-1:R_LOW_W];
-      product_ll_q   <= dividend_q[X_LOW_W-1:0] * recip_q[R_LOW_W-1:0];
+      for (int x = 0; x < X_PARTS; x++) begin
+        for (int r = 0; r < R_PARTS; r++) begin
+          part_q[x][r] <= PART_W'(dividend_q[x*X_PART_W+:X_PART_W]) *
+                          PART_W'(recip_q[r*R_PART_W+:R_PART_W]);
+        end
+      end
       zero_product_q <= zero_q;
     end
   end
 
   // SUM AND SHIFT
-  assign product = (PRODUCT_W'(product_hh_q) << (X_LOW_W + R_LOW_W)) +
-                   (PRODUCT_W'(product_hl_q) << X_LOW_W) +
-                   (PRODUCT_W'(product_lh_q) << R_LOW_W) +
-                   PRODUCT_W'(product_ll_q);
+  always_comb begin
+    product = '0;
+    for (int x = 0; x < X_PARTS; x++) begin
+      for (int r = 0; r < R_PARTS; r++) begin
+        product = product + (PRODUCT_W'(part_q[x][r]) << (x * X_PART_W + r * R_PART_W));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[2]) begin
