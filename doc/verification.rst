@@ -463,6 +463,15 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
      - as ``job_time_mixed`` in both runs, with the mean over frames 15 to 24,
        and each held job's ready cycle within 10 cycles of its aim and on the
        same side of the finish ahead
+   * - ``job_time_hgop``
+     - streams 6, 22, 38 and 54 at G = 16 with one HGOP, N = 2,
+       BITS_PER_FRAME 300, on the steady plant, 272 frames, each complete 40
+       cycles before one frame end of all four, started under the guard of
+       30,000 and then run at GUARD_CYCLES 600 and FB_TIMEOUT 300, the jobs
+       read once FB_TIMEOUT + 480 + 3 * 262 cycles have passed
+     - as ``job_time_mixed``, and from frame 241, when every level holds 16
+       entries, a mean gap of at most 200 cycles at the frame ends whose
+       records begin an HGOP (frames 254 and 270) and at the others apart
    * - ``frame_end_flush``
      - eight streams of 16 blocks, guard 30,000, FB_TIMEOUT 1,500, free frame
        ends; streams 2 and 6 alone on port 2 with directed frames whose last

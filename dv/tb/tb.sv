@@ -246,6 +246,7 @@ module tb;
   `include "tests_load.svh"
   `include "tests_job_time.svh"
   `include "tests_job_late.svh"
+  `include "tests_job_hgop.svh"
   `include "tests_errors.svh"
   `include "tests_mutants.svh"
   `include "tests_commit.svh"
@@ -294,6 +295,7 @@ module tb;
       "job_time_commit": fork test_job_time_commit(); join
       "job_time_split": fork test_job_time_split(); join
       "job_time_late": fork test_job_time_late(); join
+      "job_time_hgop": fork test_job_time_hgop(); join
       "isolation": fork test_isolation(); join
       "isolation_collide": fork test_isolation_collide(); join
       "reset_quiet": fork test_reset_quiet(); join

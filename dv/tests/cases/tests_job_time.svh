@@ -6,11 +6,12 @@
 localparam int JOB_LEAD = 300;
 localparam int JOB_READ_AHEAD = 700;
 
-// Frame end 60 cycles after the last feedback of a frame's items, and no earlier than the guard
-// after the previous frame end unless it is the first. An item without feedback is a mismatch,
-// except the one block a caller holds back (held_stream, held_block).
+// Frame end a number of cycles (after, 60 unless given) after the last feedback of a frame's
+// items, and no earlier than the guard after the previous frame end unless it is the first. An
+// item without feedback is a mismatch, except the one block a caller holds back (held_stream,
+// held_block).
 function automatic longint frame_end_after(block_item items[$], bit first, int held_stream = -1,
-                                           int held_block = -1);
+                                           int held_block = -1, int after = 60);
   longint complete;
   longint fe_at;
 
@@ -24,18 +25,20 @@ function automatic longint frame_end_after(block_item items[$], bit first, int h
       complete = items[k].fb_accept_cycle;
     end
   end
-  fe_at = complete + 60;
+  fe_at = complete + after;
   if (!first && fe_at < fe_last_cycle + guard_cycles) fe_at = fe_last_cycle + guard_cycles;
   return fe_at;
 endfunction
 
 // Reads JOB_FRAME and JOB_TIME of each stream after its frame end, and gives the jobs in the
 // order they ran with their frames and their ready and finish cycles. The streams are given in
-// run order, each with the frame its job must show.
+// run order, each with the frame its job must show. The registers must be read before the guard
+// allows the next frame end, unless the caller clears at_guard because it sends that frame end
+// only after the read.
 task automatic read_jobs(input string label, input int streams[$], input int frames[$],
                          input longint fe_cycle[NUM_STREAMS], output int run[$],
                          output int run_frames[$], output longint ready[$],
-                         output longint finish[$]);
+                         output longint finish[$], input bit at_guard = 1'b1);
   longint earliest;
   int job_frame;
   int job_time;
@@ -67,7 +70,7 @@ task automatic read_jobs(input string label, input int streams[$], input int fra
     ready.push_back(frame_complete(streams[k], frames[k], fe_cycle[streams[k]]));
     finish.push_back(longint'(unsigned'(job_time)));
   end
-  if (earliest >= 0 && cycle >= earliest + guard_cycles) begin
+  if (at_guard && earliest >= 0 && cycle >= earliest + guard_cycles) begin
     note_mismatch($sformatf("%s: job registers read @%0d, at or after the next frame end @%0d",
                             label, cycle, earliest + guard_cycles));
   end
@@ -76,12 +79,14 @@ endtask
 // The same for streams that all ended frame f
 task automatic read_frame_jobs(input int streams[$], input int f,
                                input longint fe_cycle[NUM_STREAMS], output int run[$],
-                               output longint ready[$], output longint finish[$]);
+                               output longint ready[$], output longint finish[$],
+                               input bit at_guard = 1'b1);
   int frames[$];
   int run_frames[$];
 
   foreach (streams[k]) frames.push_back(f);
-  read_jobs($sformatf("frame %0d", f), streams, frames, fe_cycle, run, run_frames, ready, finish);
+  read_jobs($sformatf("frame %0d", f), streams, frames, fe_cycle, run, run_frames, ready, finish,
+            at_guard);
 endtask
 
 task automatic run_job_frames(input int streams[$], input int blocks, input int frames,
