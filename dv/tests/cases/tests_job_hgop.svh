@@ -9,9 +9,9 @@
 // eight to level 4 (LEVELS_G16, counted by plan_name_job). Levels 2 to 4 are full after eight
 // HGOPs, and the jobs of frames 240 and 241 write the 16th entries of levels 0 and 1, so from the
 // job of frame 241 on every fit of every stream reads 16 entries. From there the jobs behind the
-// first are held to the mean of 200 at the frame ends whose records begin an HGOP (frames 254 and
-// 270) and at all the others apart, and at every frame end to the job time of 262, with the first
-// job to 480 from its ready cycle.
+// first are held to the mean of 200 at each frame end, and over the frame ends whose records begin
+// an HGOP (frames 254 and 270) and all the others apart, and at every frame end to the job time of
+// 262, with the first job to 480 from its ready cycle.
 //
 // GUARD_CYCLES 600 and FB_TIMEOUT 300 break the rule that FB_TIMEOUT + 16,986 cycles stay within
 // the guard. Only four jobs share the queue and no feedback is lost, so the rule protects
@@ -121,6 +121,7 @@ task automatic test_job_time_hgop();
     if (full_from >= 0) begin
       if ((f + 2) % HGOP_SIZE == 0) add_job_gaps(hgop, gaps);
       else add_job_gaps(other, gaps);
+      check_frame_mean(f, gaps);
     end
     if (finish.size() > 0) previous = finish[finish.size() - 1];
   end

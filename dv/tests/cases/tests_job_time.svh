@@ -89,6 +89,15 @@ task automatic read_frame_jobs(input int streams[$], input int f,
             at_guard);
 endtask
 
+// The mean of the specification holds over the jobs of each frame end once every level's
+// history holds 16 entries.
+function automatic void check_frame_mean(int f, job_gaps_t gaps);
+  if (gaps.count > 0 && job_gap_mean(gaps) > JOB_GAP_MEAN) begin
+    note_mismatch($sformatf("frame %0d: mean gap %0.1f over %0d jobs with full histories, limit %0d",
+                            f, job_gap_mean(gaps), gaps.count, JOB_GAP_MEAN));
+  end
+endfunction
+
 task automatic run_job_frames(input int streams[$], input int blocks, input int frames,
                               input int full_from, output job_gaps_t total,
                               output job_gaps_t full);
@@ -134,7 +143,10 @@ task automatic run_job_frames(input int streams[$], input int blocks, input int 
     gaps = no_job_gaps();
     measure_jobs(gaps, f, run, ready, finish, previous, 1'b1);
     add_job_gaps(total, gaps);
-    if (f >= full_from) add_job_gaps(full, gaps);
+    if (f >= full_from) begin
+      add_job_gaps(full, gaps);
+      check_frame_mean(f, gaps);
+    end
     if (finish.size() > 0) previous = finish[finish.size() - 1];
   end
 endtask
