@@ -848,11 +848,15 @@ runs from its own ready cycle.
        which jobs the mean is taken
      - medium
      - the shorter share divide takes 22 cycles off each such job, and the
-       interface takes the mean over jobs that are ready no later than the
-       job before them while every history holds 16 entries
-     - ``job_time_full`` (means 179.3 and 178.9) and ``job_time_split``
-       (208 cycles behind a job with no fit). The aligned batch at HGOP 16
-       is not run, and the known issues list it as a miss of the mean
+       HGOP split's divides form only the 46 bits of a budget, so such an
+       allocation ends within the fit of a 16-entry history. The interface
+       takes the mean over the jobs of a frame end that are ready no later
+       than the job before them while every history holds 16 entries
+     - ``job_time_full`` (means 179.3 and 178.9), ``job_time_split`` (at
+       most 180 behind a job that is not the first of its run) and
+       ``job_time_hgop`` (four aligned streams at HGOP 16, mean 178.7 at the
+       frame ends whose records begin an HGOP). The batch of 64 streams is
+       not run
    * - the commit's cost was not given, and a job with a commit, a
        five-level split and a ratio target that runs no fit takes its whole
        allocation after the job before it
@@ -865,7 +869,7 @@ runs from its own ready cycle.
        engine run seen (178 cycles), not on a bound
      - medium
      - the shorter divide and the faster history reads restore the margin
-       (``job_time_mixed`` now at most 208). The engine's bound is not
+       (``job_time_mixed`` now at most 200). The engine's bound is not
        derived, which the known issues list
      - ``job_time_mixed``, the fit testbench
    * - history reads in the block phases return data in three of four

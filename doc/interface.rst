@@ -457,9 +457,10 @@ that runs behind one is therefore seen to finish within two job times of the
 frame job before the start work.
 
 * A job that is ready no later than the previous job has a job time of at
-  most 262 cycles, and of 200 cycles on average over such jobs while every
-  level's history holds 16 entries. Every job of a frame end whose frames are
-  closed by then is such a job, except the first.
+  most 262 cycles. While every level's history holds 16 entries, such jobs
+  of one frame end take 200 cycles or less on average, whatever records
+  they prepare. Every job of a frame end whose frames are closed by then is
+  such a job, except the first.
 * Every job finishes within 480 cycles of its ready cycle or within 262
   cycles of the previous job's finish, whichever is later. This bounds the
   first job of a run (a job that is ready after the previous job has

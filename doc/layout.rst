@@ -89,7 +89,7 @@ which keeps the logic of each entry and two of the three macros and gives
 33,208 cells. ``mrc_regs`` synthesizes to 40,445 cells at full size, just
 past the limit, and is laid out whole.
 
-The engine and its two predictors come to 56,036 cells after synthesis (the
+The engine and its two predictors come to 55,969 cells after synthesis (the
 sum of ``mrc_fit_engine``, ``mrc_fit_predict`` and ``mrc_fit_predict_mad`` in
 the table below), and ``mrc_fit`` holds the engine. Both are laid out whole at
 full size as a hierarchy of blocks instead:
@@ -98,7 +98,7 @@ full size as a hierarchy of blocks instead:
   writes an abstract LEF and a timing model for each corner.
 * ``mrc_fit_engine`` is synthesized with both predictor instances kept as
   black boxes, one module for each width, and the abstract views stand for
-  them in its layout. What is left is 32,302 cells.
+  them in its layout. What is left is 32,411 cells.
 * ``mrc_fit`` is synthesized with the engine as a black box (17,607
   cells) and takes the engine's own abstract views in the same way.
 
@@ -254,11 +254,11 @@ synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
      - pass
    * - ``mrc_alloc``
      - full
-     - 22,973
-     - 373.9
-     - 976.8
-     - 28.4
-     - 31.6
+     - 22,760
+     - 421.7
+     - 972.5
+     - 26.0
+     - 32.5
      - pass
    * - ``mrc_fit_queue``
      - full, 1 macro
@@ -310,19 +310,19 @@ synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
      - pass
    * - ``mrc_fit_predict``
      - VOD width
-     - 13,886
-     - 420.2
-     - 1532.5
-     - 65.3
-     - 31.4
+     - 13,775
+     - 379.5
+     - 1513.7
+     - 68.2
+     - 31.7
      - pass
    * - ``mrc_fit_predict_mad``
      - MAD width
-     - 9,848
-     - 406.3
-     - 1522.9
-     - 60.8
-     - 28.1
+     - 9,783
+     - 419.0
+     - 1521.3
+     - 65.0
+     - 29.4
      - pass
    * - ``mrc_fit_ratio``
      - full
@@ -342,27 +342,27 @@ synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
      - pass
    * - ``mrc_fit_divide``
      - 30 by 5 bits
-     - 2,497
-     - 509.9
-     - 1304.5
-     - 70.5
-     - 36.6
+     - 2,764
+     - 639.4
+     - 1404.6
+     - 69.3
+     - 35.6
      - pass
    * - ``mrc_fit_engine``
      - full, 2 blocks, 2 macros
-     - 32,302
-     - 156.8
-     - 1035.8
-     - 66.0
-     - 28.6
+     - 32,411
+     - 140.1
+     - 1054.5
+     - 25.5
+     - 28.8
      - pass
    * - ``mrc_fit``
      - full, 1 block, 1 macro
      - 17,607
-     - 223.5
-     - 1086.5
-     - 35.9
-     - 30.0
+     - 209.5
+     - 1069.1
+     - 38.8
+     - 32.0
      - pass
 
 Every unit passes. For ``mrc_alloc``, ``mrc_regs``, the predictors,
@@ -501,8 +501,8 @@ Known limits
   boundary are signed off with the model's figures only.
 * ``mrc_fit_engine`` and ``mrc_fit`` hold more than 40,000 cells after
   routing (tap cells and buffers of the layout included), though each
-  synthesizes to far fewer (49,929 and 45,462 cells after routing in
-  ``make pnr-check``). About 17,800 of the cells of ``mrc_fit`` are the hold
+  synthesizes to far fewer (50,980 and 45,480 cells after routing in
+  ``make pnr-check``). About 17,100 of the cells of ``mrc_fit`` are the hold
   buffers described under Settings.
 * ``mrc_regs`` synthesizes to 40,445 cells, past the 40,000 of one layout,
   and is laid out whole (55,372 cells after routing).

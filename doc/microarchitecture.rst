@@ -367,7 +367,7 @@ and the x of the linear step, use ``mrc_div_count``. It forms
 ``floor(x / n)`` as ``(x * m_n) >> 35`` with ``m_n = ceil(2^35 / n)`` from a
 constant table. This is exact for every x below 2^30 and every n from 1 to
 31, because ``x * (m_n * n - 2^35)`` stays below 2^35. The operands and
-``m_n`` are registered in the first cycle, four 15 x 18 partial products in
+``m_n`` are registered in the first cycle, six 15 x 12 partial products in
 the second, and their sum is shifted in the third, so the quotient is ready
 three cycles after the start. A count of 0 gives all ones, which the engine
 never uses. The dividend of x is the magnitude of ``SS - P + floor(n / 2)``
@@ -549,8 +549,13 @@ is exact, and one above ``TARGET_MAX`` is clamped to it.
 ``mrc_div_iter`` takes the quotient width as the parameter ``QUOTIENT_W``,
 which must be even and at most ``DIVIDEND_W`` and defaults to ``DIVIDEND_W``,
 the full quotient from a zero partial remainder. With a shorter quotient the
-caller must keep the dividend's bits above it below the divisor. Only the
-ratio divide sets it.
+caller must keep the dividend's bits above it below the divisor. The ratio
+divide sets it, and so does the HGOP split, whose divides form the 46 bits
+of a budget in 23 steps. Its quotients need no test: H is at most |P|, and a
+share ``X * W[l]`` over the tail ``W[l] + ... + W[L]`` is at most X. A
+record that begins an HGOP of five levels runs five such divides in series,
+and its allocation still ends before the fit of a 16-entry history does, so
+the fit sets the pace of a queue of such jobs.
 
 ``mrc_alloc_qp`` applies the step limit and then the stream's limits in one
 more stage. The QP rules before it already clamp to the stream's limits,

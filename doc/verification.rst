@@ -413,8 +413,9 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        BITS_PER_FRAME 600, 22 frames, feedback from a model with xi1 120,
        xi2 -30 and 5% noise, so every fit takes three steps and bounds xi2,
        GUARD_CYCLES 4,000 and FB_TIMEOUT 500, seeds 76 and 77
-     - as ``job_time_mixed``, and a mean gap of at most 200 cycles over
-       frames 15 to 21, whose fits read 16 history entries
+     - as ``job_time_mixed``, and a mean gap of at most 200 cycles over each
+       of frames 15 to 21, whose fits read 16 history entries, and over all
+       seven
    * - ``job_time_nofit``
      - streams 4, 11, 18, 25, 32, 39, 46 and 53 set up as in
        ``job_time_full``, 28 frames, from frame 16 some frames with no
@@ -470,8 +471,9 @@ Tests are selected with ``+test=NAME`` and listed with their seeds in
        30,000 and then run at GUARD_CYCLES 600 and FB_TIMEOUT 300, the jobs
        read once FB_TIMEOUT + 480 + 3 * 262 cycles have passed
      - as ``job_time_mixed``, and from frame 241, when every level holds 16
-       entries, a mean gap of at most 200 cycles at the frame ends whose
-       records begin an HGOP (frames 254 and 270) and at the others apart
+       entries, a mean gap of at most 200 cycles over each frame end, over
+       the frame ends whose records begin an HGOP (frames 254 and 270) and
+       over the others
    * - ``frame_end_flush``
      - eight streams of 16 blocks, guard 30,000, FB_TIMEOUT 1,500, free frame
        ends; streams 2 and 6 alone on port 2 with directed frames whose last
@@ -854,10 +856,6 @@ Not yet checked
 * The longest run of the fit engine is measured (178 cycles in the fit
   testbench), not bounded from its state sequence, and the job-time margins
   rest on it.
-* No test runs a batch of 64 aligned streams at G = 16 whose records all
-  begin an HGOP. There ``mrc_alloc``'s five-level split sets the pace, about
-  208 cycles a job behind a job with no fit in ``job_time_split``, so the
-  batch's mean would pass 200 cycles.
 * NO_RECORD is not reached. A frame end is taken only once the stream's
   previous job has finished, and that job writes the record of the frame after
   next, so every frame has its record when it begins. ``no_record`` is listed
