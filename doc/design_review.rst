@@ -852,8 +852,9 @@ runs from its own ready cycle.
        allocation ends within the fit of a 16-entry history. The interface
        takes the mean over the jobs of a frame end that are ready no later
        than the job before them while every history holds 16 entries
-     - ``job_time_full`` (means 179.3 and 178.9), ``job_time_split`` (at
-       most 180 behind a job that is not the first of its run) and
+     - ``job_time_full`` (means 179.3 and 178.9), ``job_time_split`` (jobs
+       whose records begin an HGOP at most 180 behind a job that is not the
+       first of its run) and
        ``job_time_hgop`` (four aligned streams at HGOP 16, mean 178.7 at the
        frame ends whose records begin an HGOP). The batch of 64 streams is
        not run

@@ -1,7 +1,7 @@
 Layout
 ======
 
-The rate-control engine synthesizes to 561,445 cells (``make synth``), far
+The rate-control engine synthesizes to 565,364 cells (``make synth``), far
 past the 40,000 cells that one layout may hold, so ``make pnr`` lays it out
 as units. Each unit is synthesized from ``rtl/mrc.f``, placed and routed by
 the stock OpenROAD-flow-scripts flow on ASAP7 at 384 MHz (2,604 ps) with
@@ -168,7 +168,8 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
 * Utilization of ``mrc_fit``. At 40% and at 43% the queue macro sat where
   M4 wires end within the spacing of its supply rails at the pin edge, and
   the router left violations there (end-of-line and metal spacing on M4, 3 of
-  them at 43% on the RTL of this tree). At 38% the macro sits off that
+  them at 43% on the RTL before the HGOP split's shorter divides). At 38%
+  the macro sits off that
   alignment and the unit routes without a violation.
 * Blocks. A block routes no higher than the layer of its supply pins, so
   that the unit that holds it can reach those pins with straps on the layer
@@ -184,9 +185,9 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
   missed hold by 194 ps (WC) and 58.5 ps (BC) on the RTL before the loop
   limits. A hook after clock tree
   synthesis (``syn/hold_repair.tcl``) repairs hold again with a higher limit.
-  The unit then carries about 17,700 hold buffers in the last run (5,872
-  from the flow's repair and 8,807 from the hook after clock tree synthesis,
-  and 3,065 from the repair after global routing), which a layout of the
+  The unit then carries about 17,100 hold buffers in the last run (5,666
+  from the flow's repair and 8,471 from the hook after clock tree synthesis,
+  and 2,965 from the repair after global routing), which a layout of the
   whole design, where
   these inputs come from registers on the same tree, would not need.
 * Sign-off figures. A hook (``syn/signoff_report.tcl``) writes the worst
@@ -196,8 +197,11 @@ keyed on the unit's top module in ``config.mk``, with its reason beside it.
 Results
 -------
 
-Each row is the unit's ``make pnr-UNIT`` on the RTL of this tree, printed by
-``make pnr-check``, which passed for every unit.
+Each row is the unit's ``make pnr-UNIT`` printed by ``make pnr-check``,
+which passed for every unit. The rows of ``mrc_alloc``, ``mrc_fit_divide``,
+both predictors, ``mrc_fit_engine`` and ``mrc_fit`` are from runs on the RTL
+of this tree. The other thirteen units were laid out on the RTL before the
+HGOP split's shorter divides, which changed none of their files.
 Slack is the worst of the routed layout in ps. Cells are counted after
 synthesis, for ``mrc_fit_engine`` and ``mrc_fit`` without their blocks.
 

@@ -551,11 +551,12 @@ which must be even and at most ``DIVIDEND_W`` and defaults to ``DIVIDEND_W``,
 the full quotient from a zero partial remainder. With a shorter quotient the
 caller must keep the dividend's bits above it below the divisor. The ratio
 divide sets it, and so does the HGOP split, whose divides form the 46 bits
-of a budget in 23 steps. Its quotients need no test: H is at most |P|, and a
-share ``X * W[l]`` over the tail ``W[l] + ... + W[L]`` is at most X. A
-record that begins an HGOP of five levels runs five such divides in series,
-and its allocation still ends before the fit of a 16-entry history does, so
-the fit sets the pace of a queue of such jobs.
+of a budget in 23 steps. The split's quotients need no saturation test,
+because H is at most |P| and a share ``X * W[l]`` over the tail
+``W[l] + ... + W[L]`` is at most X. A record that begins an HGOP of five
+levels runs five such divides in series. In ``job_time_hgop`` such jobs
+behind a 16-entry fit take 178.7 cycles on average, as the other jobs do, so
+the fit sets the pace of the queue.
 
 ``mrc_alloc_qp`` applies the step limit and then the stream's limits in one
 more stage. The QP rules before it already clamp to the stream's limits,
@@ -582,7 +583,7 @@ test lists:
      - ``long_fit``, seed 57
    * - ``mrc_alloc`` frame job from its descriptor to its done, less its
        wait for the result, mean and longest
-     - 129 and 164
+     - 125 and 152
      - ``full_load``, seed 12
    * - last job of the frame end finished after it
      - 18,754
