@@ -857,7 +857,7 @@ runs from its own ready cycle.
        first of its run) and
        ``job_time_hgop`` (four aligned streams at HGOP 16, mean 178.7 at the
        frame ends whose records begin an HGOP). The batch of 64 streams is
-       not run
+       not a test of the list
    * - the commit's cost was not given, and a job with a commit, a
        five-level split and a ratio target that runs no fit takes its whole
        allocation after the job before it

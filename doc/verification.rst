@@ -853,6 +853,15 @@ Not yet checked
   repeated within one frame (``late_feedback``). A later owner of the same
   stream, frame and block after a flush and restart is not tried.
 * History contents are compared only where the model predicts them.
+* No test of the list runs 64 aligned streams whose records all begin an
+  HGOP. ``job_time_hgop`` runs four. A run of the 64-stream batch outside
+  the list (seed 1, 272 frames) gave a mean of 179.0 cycles at the frame ends
+  whose records begin an HGOP.
+* No top-level test gives the HGOP split a dividend of 2^46 or more, where
+  the short divide starts from a partial remainder that is not zero. With
+  ``BITS_PER_FRAME`` near its largest value every target saturates, so the
+  model comparison could not see a wrong share there. The ``split`` test of
+  the ``div_iter`` bench runs those widths.
 * The longest run of the fit engine is measured (178 cycles in the fit
   testbench), not bounded from its state sequence, and the job-time margins
   rest on it.
