@@ -1040,12 +1040,13 @@ specification says how the status can arise.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the RTL with the fit rounded
-to nearest (``build/coverage/report/report.txt``), in the run of ``.ci/run``
-that passed on this tree. All 63 tests of the list reached their end, the 59
-outside the known issues passed, the four known issues (``accuracy``,
-``accuracy_small``, ``no_record`` and ``isolation_collide``) failed as
-listed, and every cover point was hit apart from the two excluded bins.
+The figures below are from ``make coverage``
+(``build/coverage/report/report.txt``), in the run of ``.ci/run`` that
+passed on the RTL of this tree. All 64 tests of the list reached their end,
+the 60 outside the known issues passed, the four known issues
+(``accuracy``, ``accuracy_small``, ``no_record`` and ``isolation_collide``)
+failed as listed, and every cover point was hit apart from the two excluded
+bins.
 
 .. list-table::
    :header-rows: 1
@@ -1069,8 +1070,8 @@ listed, and every cover point was hit apart from the two excluded bins.
      - 100.0% (33/33)
      - 100.0% (24/24)
    * - ``mrc_fit``
-     - 94.3% (332/352)
-     - 96.6% (541/560)
+     - 94.4% (337/357)
+     - 96.6% (537/556)
    * - ``mrc_alloc``
      - 97.1% (265/273)
      - 97.4% (304/312)
@@ -1081,8 +1082,8 @@ listed, and every cover point was hit apart from the two excluded bins.
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - total
-     - 98.5% (1944/1974)
-     - 97.8% (1451/1483)
+     - 98.5% (1949/1979)
+     - 97.8% (1447/1479)
 
 Both totals meet the target.
 
@@ -1097,8 +1098,8 @@ These 62 points were left unhit:
 * A frame whose bits are negative as a signed 32-bit value
   (``mrc_fit_average`` line 36), which takes more than 2^31 bits in one frame.
 * The count divider of the fit engine (``mrc_div_count``): its reciprocal
-  table function (lines 32 and 37), which runs only at elaboration, and the
-  quotient of a zero count (line 102), which the engine never asks for.
+  table function (lines 36 and 41), which runs only at elaboration, and the
+  quotient of a zero count (line 108), which the engine never asks for.
 * The clamps of the allocation: the sensitivity difference
   (``mrc_alloc_budget`` lines 308 and 310) and the scaled sensitivity
   (``mrc_alloc_qp`` lines 244 and 246), which need a log2 sensitivity or a
