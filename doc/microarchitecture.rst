@@ -552,7 +552,7 @@ the full quotient from a zero partial remainder. With a shorter quotient the
 caller must keep the dividend's bits above it below the divisor. The ratio
 divide sets it, and so does the HGOP split, whose divides form the 46 bits
 of a budget in 23 steps. The split's quotients need no saturation test,
-because H is at most |P| and a share ``X * W[l]`` over the tail
+because H is at most ``|P|`` and a share ``X * W[l]`` over the tail
 ``W[l] + ... + W[L]`` is at most X. A record that begins an HGOP of five
 levels runs five such divides in series. In ``job_time_hgop`` such jobs
 behind a 16-entry fit take 178.7 cycles on average, as the other jobs do, so
