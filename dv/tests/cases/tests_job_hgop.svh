@@ -37,16 +37,6 @@ function automatic bit hgop_full(int streams[$]);
   return 1'b1;
 endfunction
 
-function automatic void check_hgop_mean(string what, job_gaps_t gaps);
-  report_job_gaps(what, gaps);
-  if (gaps.count == 0) begin
-    note_mismatch($sformatf("no gap measured %s", what));
-  end else if (job_gap_mean(gaps) > JOB_GAP_MEAN) begin
-    note_mismatch($sformatf("mean gap %0.1f %s, limit %0d", job_gap_mean(gaps), what,
-                            JOB_GAP_MEAN));
-  end
-endfunction
-
 task automatic test_job_time_hgop();
   logic [NUM_STREAMS-1:0] mask;
   block_item items[$];
@@ -127,8 +117,8 @@ task automatic test_job_time_hgop();
   end
 
   report_job_gaps($sformatf("over %0d frames", HGOP_FRAMES), total);
-  check_hgop_mean($sformatf("from frame %0d at frame ends whose records begin an HGOP",
+  check_mean_gaps($sformatf("from frame %0d at frame ends whose records begin an HGOP",
                             full_from), hgop);
-  check_hgop_mean($sformatf("from frame %0d at the other frame ends", full_from), other);
+  check_mean_gaps($sformatf("from frame %0d at the other frame ends", full_from), other);
   check_registers(0, NUM_STREAMS);
 endtask

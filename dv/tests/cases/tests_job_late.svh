@@ -204,16 +204,6 @@ task automatic run_job_late_frames(input bit rehearse, output job_gaps_t total,
   end
 endtask
 
-function automatic void check_job_late_mean(string what, job_gaps_t full);
-  if (full.count == 0) begin
-    note_mismatch($sformatf("%s: no gap measured with full histories", what));
-  end else if (job_gap_mean(full) > JOB_GAP_MEAN) begin
-    note_mismatch($sformatf("%s: mean gap %0.1f over frames %0d to %0d with full histories, limit %0d",
-                            what, job_gap_mean(full), JOB_LATE_FROM, JOB_LATE_FRAMES - 1,
-                            JOB_GAP_MEAN));
-  end
-endfunction
-
 task automatic test_job_time_late();
   job_gaps_t total;
   job_gaps_t full;
@@ -223,16 +213,14 @@ task automatic test_job_time_late();
   job_late_setup();
   run_job_late_frames(1'b1, total, full);
   report_job_gaps($sformatf("of the rehearsal over %0d frames", JOB_LATE_FRAMES), total);
-  report_job_gaps($sformatf("of the rehearsal over frames %0d to %0d", JOB_LATE_FROM,
+  check_mean_gaps($sformatf("of the rehearsal over frames %0d to %0d", JOB_LATE_FROM,
                             JOB_LATE_FRAMES - 1), full);
-  check_job_late_mean("rehearsal", full);
   check_registers(0, NUM_STREAMS);
 
   // late feedback
   job_late_setup();
   run_job_late_frames(1'b0, total, full);
   report_job_gaps($sformatf("over %0d frames", JOB_LATE_FRAMES), total);
-  report_job_gaps($sformatf("over frames %0d to %0d", JOB_LATE_FROM, JOB_LATE_FRAMES - 1), full);
-  check_job_late_mean("late feedback", full);
+  check_mean_gaps($sformatf("over frames %0d to %0d", JOB_LATE_FROM, JOB_LATE_FRAMES - 1), full);
   check_registers(0, NUM_STREAMS);
 endtask

@@ -221,13 +221,7 @@ task automatic test_job_time_full();
 
   run_job_frames(streams, 4, 22, FULL_FROM, total, full);
   report_job_gaps("over 22 frames", total);
-  report_job_gaps($sformatf("over frames %0d to 21", FULL_FROM), full);
-  if (full.count == 0) begin
-    note_mismatch("no gap measured with full histories");
-  end else if (job_gap_mean(full) > JOB_GAP_MEAN) begin
-    note_mismatch($sformatf("mean gap %0.1f over frames %0d to 21 with full histories, limit %0d",
-                            job_gap_mean(full), FULL_FROM, JOB_GAP_MEAN));
-  end
+  check_mean_gaps($sformatf("over frames %0d to 21", FULL_FROM), full);
   check_registers(0, NUM_STREAMS);
 endtask
 

@@ -180,6 +180,18 @@ function automatic void report_job_gaps(string what, job_gaps_t total);
   $display("%s", text);
 endfunction
 
+// Reports gaps with full histories and holds them to the specification's mean. Finding none is
+// a mismatch, so the check cannot pass empty.
+function automatic void check_mean_gaps(string what, job_gaps_t gaps);
+  report_job_gaps(what, gaps);
+  if (gaps.count == 0) begin
+    note_mismatch($sformatf("no gap measured %s with full histories", what));
+  end else if (job_gap_mean(gaps) > JOB_GAP_MEAN) begin
+    note_mismatch($sformatf("mean gap %0.1f %s with full histories, limit %0d", job_gap_mean(gaps),
+                            what, JOB_GAP_MEAN));
+  end
+endfunction
+
 // JOB TIMES
 // Each stream's job of the last frame end must finish within the specification's 30,000 cycles,
 // and the jobs of one frame-end transfer finish in ascending stream order. The gaps of jobs
